@@ -1,0 +1,322 @@
+Interface specification
+=======================
+
+This note specifies everything that is seen at the ports and registers of
+both builds. The arithmetic of decoding is in the algorithm specification.
+Both builds run on one clock (``clk_i``, 64 MHz) and one active-low
+asynchronous reset (``rst_ni``).
+
+Jobs
+----
+
+Software describes a burst by a job context, pushes it into the context
+queue, and sends the burst's soft values on the input stream (payload build)
+or lets the DMA fetch them (gateway build). Each job then passes three
+stages in push order: load, decode and output. A job's status is posted when
+it leaves the output stage. Statuses are posted in push order, one per
+pushed job, whatever happens to the job.
+
+Every context carries an 8-bit tag. The tags of all pending contexts must
+differ. A context is pending from its push until its burst starts to load,
+or until it is rejected, retired or dropped.
+
+Payload build ports
+-------------------
+
+Top module ``gr_ctc_payload``.
+
+==================  =====  =====  ===============================================
+port                dir    width  meaning
+==================  =====  =====  ===============================================
+clk_i               in     1      clock
+rst_ni              in     1      asynchronous reset, active low
+psel_i              in     1      APB4 select
+penable_i           in     1      APB4 enable
+pwrite_i            in     1      APB4 write
+paddr_i             in     12     APB4 byte address
+pwdata_i            in     32     APB4 write data
+pstrb_i             in     4      APB4 write strobes
+pprot_i             in     3      APB4 protection, ignored
+prdata_o            out    32     APB4 read data
+pready_o            out    1      APB4 ready
+pslverr_o           out    1      APB4 error
+s_axis_tvalid_i     in     1      soft input stream
+s_axis_tready_o     out    1
+s_axis_tdata_i      in     64     eight soft values, value i in bits 8i+7:8i
+s_axis_tuser_i      in     9      bits 7:0 tag, bit 8 start of burst
+s_axis_tlast_i      in     1      last beat of a burst
+m_axis_dec_tvalid_o out    1      decoded bits
+m_axis_dec_tready_i in     1
+m_axis_dec_tdata_o  out    64     decoded bits, first bit in bit 0
+m_axis_dec_tkeep_o  out    8      valid bytes
+m_axis_dec_tuser_o  out    8      job tag
+m_axis_dec_tlast_o  out    1      last beat of a job
+m_axis_enc_tvalid_o out    1      re-encoded codeword
+m_axis_enc_tready_i in     1
+m_axis_enc_tdata_o  out    64     codeword bits, first bit in bit 0
+m_axis_enc_tkeep_o  out    8      valid bytes
+m_axis_enc_tuser_o  out    8      job tag
+m_axis_enc_tlast_o  out    1      last beat of a job
+irq_o               out    1      interrupt, level, active high
+==================  =====  =====  ===============================================
+
+Gateway build ports
+-------------------
+
+Top module ``gr_ctc_gateway``. It has the clock, reset, APB4 and interrupt
+ports of the payload build and one AXI4 master with 64-bit addresses,
+128-bit data, ID width 4, the five channels with their usual signals
+(``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``),
+INCR bursts of up to 16 beats that never cross a 4 KB boundary, and AxCACHE
+0011, AxPROT 000. It has no stream ports.
+
+Register map
+------------
+
+All registers are 32 bits wide at the byte offsets below. Every access
+completes without wait states. An access to an unmapped offset, a write with
+PSTRB other than 1111, or a refused operation completes with PSLVERR, and a
+read that fails returns zero. Writes to read-only registers are ignored
+without error. Reserved bits read as zero.
+
+======  ==============  ======  ===============================================
+offset  name            access  content
+======  ==============  ======  ===============================================
+0x000   ID              RO      0x47524354
+0x004   BUILD           RO      4:0 W, 8 encoder present, 9 DMA present,
+                                23:16 context queue depth, 31:24 status depth
+0x008   CTRL            WO      0 ABORT, 1 RING_ENABLE (gateway, reads back in
+                                STATE), 2 QUIESCE (gateway)
+0x00C   STATE           RO      6:0 context queue level, 12:8 status FIFO
+                                level, 16 loading, 17 decoding, 18 output
+                                busy, 19 encoder busy, 20 ring enabled,
+                                21 DMA idle
+0x010   IRQ_STATUS      RW1C    0 STATUS_READY (status FIFO not empty, not
+                                clearable), 1 PUSH_REFUSED, 2 BURST_DISCARDED,
+                                3 DESC_ERROR
+0x014   IRQ_ENABLE      RW      same bits
+0x020   CTX_N           RW      12:0 N
+0x024   CTX_P01         RW      11:0 P0, 27:16 P1
+0x028   CTX_P23         RW      11:0 P2, 27:16 P3
+0x02C   CTX_MASK        RW      puncture mask, bit 0 first position
+0x030   CTX_CFG         RW      5:0 mask length, 12:8 iterations, 20:16 scale,
+                                28:24 window count
+0x034   CTX_MODE        RW      0 log-MAP (0 max-log-MAP), 2:1 CRC mode
+                                (0 none, 1 CRC-16, 2 CRC-32), 3 early stop,
+                                4 re-encode, 15:8 tag
+0x038   CTX_PUSH        WO      any write pushes the context registers
+0x040   STAT_POP        RO      a read pops the oldest status word
+0x050   CNT_JOBS        RW      statuses posted, a write clears it
+0x054   CNT_REFUSED     RW      pushes refused, a write clears it
+0x058   CNT_DISCARDED   RW      input bursts discarded, a write clears it
+0x05C   CNT_EARLY       RW      jobs stopped early, a write clears it
+0x080   RING_BASE_LO    RW      gateway, descriptor ring address 31:6
+0x084   RING_BASE_HI    RW      gateway, address 63:32
+0x088   RING_SIZE       RW      gateway, entries, a power of two 2 .. 256
+0x08C   RING_HEAD       RW      gateway, index of the next free entry
+0x090   RING_TAIL       RO      gateway, index of the next entry to fetch
+0x094   DESC_ERROR      RO      gateway, index of the last descriptor whose
+                                read failed
+======  ==============  ======  ===============================================
+
+Gateway registers read as zero and ignore writes in the payload build.
+Counters saturate at all ones. IRQ_STATUS bits 1 to 3 are sticky and clear
+when written with one. ``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE
+bitwise.
+
+Context push
+~~~~~~~~~~~~
+
+A write to CTX_PUSH copies CTX_N to CTX_MODE into the context queue (64
+entries) and gives the job the next sequence number (8 bits, from 0 after
+reset). Refused pushes take no sequence number. The push is refused with
+PSLVERR, counted in CNT_REFUSED and flagged in PUSH_REFUSED when the queue
+is full or when the tag is already pending. A refused push has no other
+effect. Legality is checked later, when the job reaches setup, and never
+refuses a push.
+
+Status
+~~~~~~
+
+A read of STAT_POP returns and removes the oldest status word. When the
+status FIFO (16 entries) is empty the read returns zero with PSLVERR and
+removes nothing. The status word is:
+
+=======  ===============  ===================================================
+bits     field            meaning
+=======  ===============  ===================================================
+7:0      tag              the job's tag
+15:8     seq              the job's sequence number
+21:16    halves           half-iterations run (0 for a job not decoded)
+22       crc_pass         the job selects a CRC and the output bits check
+23       early_stop       the stop test passed before the last half
+24       CONFIG_ERROR     the job broke a legality rule
+25       INPUT_SHORT      the burst ended early and was zero-filled
+26       INPUT_LONG       the burst ran long and the excess was discarded
+27       ABORTED          the job was dropped by an abort
+28       INPUT_MISSING    a later job's burst arrived first
+29       READ_ERROR       gateway, an input read failed
+30       WRITE_ERROR      gateway, an output or status write failed
+31       reserved         zero
+=======  ===============  ===================================================
+
+A job with CONFIG_ERROR, ABORTED, INPUT_MISSING or READ_ERROR is not
+decoded and produces no output beat. When the status FIFO is full, the
+output stage waits, so no status is ever lost.
+
+Soft input stream (payload)
+---------------------------
+
+A burst is the sequence of the job's K soft values (algorithm specification,
+Codeword, puncturing and soft input) in order, eight to a beat, value i of
+a beat in bits 8i+7:8i. The last beat carries TLAST and may be partly
+filled. Its unused lanes are ignored. Every beat of a burst carries the
+job's tag in TUSER[7:0], and the first beat has TUSER[8] (start of burst)
+set.
+
+The front end pairs bursts with jobs as follows.
+
+1. TREADY is low until the job at the head has passed setup, is legal,
+   expects K >= 1 values, and an input buffer is free. A rejected job and a
+   job with K = 0 never touch the stream.
+2. While no burst is in progress, a beat without start of burst is
+   discarded. Each such run of beats counts as one discarded burst when its
+   TLAST is taken.
+3. A beat with start of burst is compared with the head job's tag. On a
+   match the burst loads into that job.
+4. If the tag differs but belongs to a later pending job, the head job is
+   retired with INPUT_MISSING (it travels on as an empty record) and the beat
+   waits for the next head job. This repeats until the tags match.
+5. If the tag belongs to no pending job, the burst is discarded up to its
+   TLAST, counted in CNT_DISCARDED and flagged in BURST_DISCARDED.
+
+While a burst loads:
+
+- If TLAST comes before value K-1, the remaining values are zero and the job
+  reports INPUT_SHORT.
+- If a beat with start of burst comes before value K-1, the current burst
+  ends as if TLAST had come before that beat (INPUT_SHORT), and the beat is
+  treated as the start of the next burst.
+- If the beat holding value K-1 has no TLAST, the following beats are
+  discarded up to and including the next TLAST, or up to but excluding the
+  next beat with start of burst, and the job reports INPUT_LONG.
+
+Output streams (payload)
+------------------------
+
+A decoded job sends its 2N decoded bits b0 .. b2N-1 (algorithm
+specification, CRC) on ``m_axis_dec``, 64 bits a beat, b(64i + n) in bit n of
+beat i, in ceil(2N / 64) beats. The last beat carries TLAST and its TKEEP
+marks the 2N/8 - 8 (beats - 1) low bytes. Every other beat has all TKEEP
+bits set. TUSER carries the tag. A job's status is posted after its last
+decoded beat is taken. Jobs are sent in push order and a job with no output
+posts its status in its turn.
+
+A decoded job with re-encoding set also sends its codeword on
+``m_axis_enc``: the K sent bits of the mother codeword of its decoded bits
+(the encoder computes the circulation states and the interleaver from the
+job's own context), in transmission order, packed the same way, the unused
+bits of a partly filled last byte zero. A job with K = 0 sends nothing on
+``m_axis_enc``. The two output streams are independent of each other, and
+each keeps push order.
+
+Abort
+-----
+
+A write of one to CTRL.ABORT drops every job that has not finished decoding:
+
+- the job in decode stops at once,
+- the job that is loading stops, and the rest of its burst is discarded up
+  to its TLAST or up to the next start of burst,
+- every queued context is removed.
+
+Each dropped job posts ABORTED in push order, at the status FIFO's pace.
+Jobs that have finished decoding complete normally, re-encoding included.
+Contexts pushed from the cycle after the abort write on are not affected.
+An abort while no job is queued, loading or decoding has no effect.
+
+Gateway DMA
+-----------
+
+Software fills ring entries and writes RING_HEAD. While RING_ENABLE is set
+the DMA fetches the entries from RING_TAIL up to RING_HEAD in order, pushes
+each one as a job with a tag of its own choosing, and advances RING_TAIL. A
+descriptor is 64 bytes, little-endian:
+
+======  ===================================================================
+offset  content
+======  ===================================================================
+0x00    CTX_N
+0x04    CTX_P01
+0x08    CTX_P23
+0x0C    CTX_MASK
+0x10    CTX_CFG
+0x14    CTX_MODE (the tag field is ignored)
+0x18    input address, 64 bits, 16-byte aligned
+0x20    input length in bytes (K expected)
+0x28    output address, 64 bits, 16-byte aligned
+0x30    status address, 64 bits, 16-byte aligned
+0x38    bit 0 interrupt on completion (sets STATUS_READY's source)
+======  ===================================================================
+
+Input soft values are read 16 to a beat, value i in bits 8i+7:8i. The DMA
+reads a job's input only after setup has accepted the job and found
+K >= 1, so a rejected job's input is never read. Decoded bits are written to
+the output address in the byte order of the output stream. The status word
+is written to the status address as a 16-byte beat with the word in bytes
+3:0 and the rest zero, and is also posted in the status FIFO.
+
+Error responses:
+
+- An error response on an input read still completes the burst. The
+  remaining values are zero, the job skips decoding and reports READ_ERROR.
+- An error response on an output or status write is reported as WRITE_ERROR
+  in the status FIFO copy.
+- An error response on a descriptor read uses no field of that descriptor,
+  writes its index to DESC_ERROR, sets DESC_ERROR in IRQ_STATUS and clears
+  RING_ENABLE.
+
+Clearing RING_ENABLE stops new descriptor fetches only, so jobs in flight
+drain. Writing one to CTRL.QUIESCE also stops new input and output requests
+and completes every outstanding AXI transaction. STATE.DMA_IDLE is set when
+nothing is outstanding, and only then may software reset the block without
+leaving the interconnect owed beats. The reset of the gateway build must
+also reset the AXI port of the interconnect it is attached to.
+
+Reset
+-----
+
+The block has one clock domain and one reset, so a reset always resets
+everything. ``rst_ni`` asserts asynchronously. Its release is synchronized
+inside the block, and the block leaves reset on the second rising edge of
+``clk_i`` after ``rst_ni`` rises. While the block is in reset:
+
+- ``s_axis_tready_o``, ``m_axis_dec_tvalid_o``, ``m_axis_enc_tvalid_o``,
+  every AXI valid and ready output, ``pready_o`` and ``irq_o`` are low,
+- the context queue, the status FIFO, every job in flight, the counters, the
+  context registers, IRQ_ENABLE and IRQ_STATUS are cleared, and the
+  sequence number returns to zero.
+
+Memory contents are never assumed. An APB access that is in progress when
+reset asserts is abandoned. One that starts during reset waits (PREADY low)
+and completes in the first cycle after reset ends. The first input beat
+offered after reset is treated by the pairing rules above, so the tail of a
+burst cut by reset (no start of burst) is discarded.
+
+Observation points
+------------------
+
+For verification the decoder core exposes, as plain internal signals of
+``gr_ctc_core`` (instance ``u_core`` of either top):
+
+==================  ===================================================
+signal              meaning
+==================  ===================================================
+obs_half            index h of the half in progress
+obs_wr_valid[w]     window w writes an exchange word this cycle
+obs_wr_bank[w]      bank of that write (couple index = bank L + offset)
+obs_wr_offset[w]    offset of that write
+obs_wr_word[w]      the 32-bit exchange word written
+==================  ===================================================
+
+A write is counted once, in the cycle ``obs_wr_valid`` is high.
