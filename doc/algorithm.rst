@@ -146,8 +146,8 @@ in increasing p. The number of sent values is
 
    K = floor(6N / M) popcount(mask[M-1:0]) + popcount(mask[(6N mod M)-1:0]).
 
-An all-zero mask gives K = 0. Rate 1/2 is, for example, M = 12 with mask
-``0x4C7``: A, B and Y1 of even couples, and A, B and Y2 of odd couples.
+An all-zero mask gives K = 0. Rate 1/2 (four sent values a couple) is, for
+example, M = 12 with mask ``0x5D7``: A, B, Y1 and Y2 of every couple.
 
 A soft value is an 8-bit two's-complement number v = Q(8 L), where
 L = ln(P(bit = 1) / P(bit = 0)) in nats, so the LSB weighs 1/8 nat and a
@@ -220,7 +220,8 @@ The max* operator is
    max*(x, y) = (d(x, y) >= 0 ? x : y) + lut(abs(d(x, y)))
 
 in modulo arithmetic, where lut is the correction table for log-MAP and zero
-for max-log-MAP. The job selects the algorithm.
+for max-log-MAP. The job selects the algorithm, and the choice applies to
+every max* of the job, the LLR tree included.
 
 Correction table
 ~~~~~~~~~~~~~~~~
@@ -337,7 +338,7 @@ couple and c = 6 the largest correction.
 4. Hence a metric vector never spans more than S0 + D + 2c = 5,642.
 5. The differences the ACS reads (between candidates, and between a and b)
    are at most the span plus D + c, that is 7,183, below 8,191.
-6. In the LLR unit an(s) and bn(s) are within 5,642 and t within 12,307, so
+6. In the LLR unit an(s) and bn(s) are within 5,642 and t within 12,308, so
    apo fits 16 bits and the scaled extrinsic before saturation fits 17 bits.
    The traceback sums m(z) - beta[k+1](0) are within 7,177, so the LLR unit
    may normalize them modulo 2\ :sup:`14` as well.
@@ -415,7 +416,8 @@ R after the first 2N - c bits, R[c-1] first. The check passes when R is zero
 after all 2N bits. The all-ones start makes an all-zero block fail.
 
 Each window keeps its own register over the decisions of its couples in
-natural order during a natural half. Window 0 starts at all ones and the
+natural order during a natural half. The register's value after an
+interleaved half is not used. Window 0 starts at all ones and the
 others at zero. The block remainder is the fold
 
    R = R\ :sub:`0`;  R = (R x\ :sup:`2 L_w`) mod G + R\ :sub:`w`  for w = 1 .. W\ :sub:`eff` - 1

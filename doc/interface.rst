@@ -176,9 +176,11 @@ set.
 
 The front end pairs bursts with jobs as follows.
 
-1. TREADY is low until the job at the head has passed setup, is legal,
-   expects K >= 1 values, and an input buffer is free. A rejected job and a
-   job with K = 0 never touch the stream.
+1. No beat is compared or loaded until the job at the head has passed
+   setup, is legal, expects K >= 1 values, and an input buffer is free. A
+   rejected job and a job with K = 0 never touch the stream. The front end
+   may hold one start-of-burst beat in a register while it waits, so
+   TREADY can be high for that one beat.
 2. While no burst is in progress, a beat without start of burst is
    discarded. Each such run of beats counts as one discarded burst when its
    TLAST is taken.
@@ -192,14 +194,32 @@ The front end pairs bursts with jobs as follows.
 
 While a burst loads:
 
-- If TLAST comes before value K-1, the remaining values are zero and the job
-  reports INPUT_SHORT.
+- Every lane of a beat counts as a value, since the stream has no TKEEP.
+  If TLAST comes before value K-1, the values after the TLAST beat are zero
+  and the job reports INPUT_SHORT. A source should therefore send zeros in
+  the unused lanes of a short burst's last beat.
 - If a beat with start of burst comes before value K-1, the current burst
   ends as if TLAST had come before that beat (INPUT_SHORT), and the beat is
   treated as the start of the next burst.
 - If the beat holding value K-1 has no TLAST, the following beats are
   discarded up to and including the next TLAST, or up to but excluding the
   next beat with start of burst, and the job reports INPUT_LONG.
+
+Same-cycle rules
+~~~~~~~~~~~~~~~~
+
+- A push is checked against the queue level and the pending tags as they
+  stand at the start of its cycle. A pop or a release in the same cycle does
+  not make room for it.
+- A counter written in the same cycle as an event it counts reads one
+  afterwards. An IRQ_STATUS bit set by an event in the cycle it is written
+  with one stays set.
+- An access to an offset that is not a multiple of 4 completes with
+  PSLVERR. Reads of CTRL and CTX_PUSH return zero without an error.
+- An abort takes effect in the cycle after its write completes.
+- A burst with an unknown tag is counted at its first beat. The tail of a
+  burst dropped by an abort is discarded without being counted.
+- A job with K = 0 is decoded from all-zero input.
 
 Output streams (payload)
 ------------------------
@@ -217,8 +237,9 @@ A decoded job with re-encoding set also sends its codeword on
 (the encoder computes the circulation states and the interleaver from the
 job's own context), in transmission order, packed the same way, the unused
 bits of a partly filled last byte zero. A job with K = 0 sends nothing on
-``m_axis_enc``. The two output streams are independent of each other, and
-each keeps push order.
+``m_axis_enc``. Each output stream keeps push order. The encoder keeps a
+copy of two jobs' decoded bits, so backpressure on ``m_axis_enc`` stalls
+``m_axis_dec`` only once both copies are full.
 
 Abort
 -----

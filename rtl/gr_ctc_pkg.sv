@@ -127,13 +127,10 @@ package gr_ctc_pkg;
 
   // Interleaver constants, every value in (bank, offset) form
   typedef struct packed {
-    bo_addr_t [MaxWindows-1:0] win_start;  // P0 * (first j of window w) mod N
-    bo_addr_t [3:0]            q_offset;   // (Q(r) + 1) mod N
-    bo_addr_t                  step_down;  // (N - P0) mod N, j to j - 1
-    bo_addr_t                  jump_first; // P0 * (f + 31) mod N, sub-window 0 to 1
-    bo_addr_t                  jump_last;  // P0 * (f_last + 31) mod N, last window
-    bo_addr_t                  jump_full;  // P0 * 63 mod N, later sub-windows
-    bo_addr_t                  n_bo;       // N itself, for the wrap compare
+    bo_addr_t [MaxWindows-1:0] win_start; // P0 (w L + f_w - 1) mod N, first j read by window w
+    bo_addr_t [3:0]            q_offset;  // (Q(r) + 1) mod N
+    bo_addr_t                  step_down; // (N - P0) mod N, j to j - 1
+    bo_addr_t                  step_sub;  // 32 P0 mod N, j to j + 32
   } ilv_const_t;
 
   typedef struct packed {
