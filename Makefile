@@ -1,0 +1,60 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+
+BUILD ?= build
+LINT_FLIST ?= rtl/payload.f
+LINT_TOPS ?= gr_lint_payload_w1 gr_lint_payload_w8
+TOP ?= gr_ctc_payload
+FLIST ?= rtl/payload.f
+
+export TMPDIR := /tmp
+
+.PHONY: lint elab test synth pnr accuracy coverage formal mutants
+
+# A lint top is a wrapper in rtl/lint/ of the same name or, without one, a module of the file list.
+lint_sources = -f $(LINT_FLIST) $(wildcard rtl/lint/$(1).sv)
+
+lint: $(addprefix lint-,$(LINT_TOPS))
+
+lint-%:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt $(call lint_sources,$*) --top-module $*
+	slang -q -Werror -Wunassigned-variable -Wundriven-port $(call lint_sources,$*) --top $*
+
+elab: $(addprefix elab-,$(LINT_TOPS))
+
+elab-%:
+	mkdir -p $(BUILD)/elab
+	ELAB_TOP=$* ELAB_FLIST=$(LINT_FLIST) ELAB_FILES="$(wildcard rtl/lint/$*.sv)" \
+	  yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+test:
+	python3 -m pytest -q dv
+
+synth:
+	syn/run_flow.sh synth $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
+
+pnr:
+	syn/run_flow.sh finish $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
+
+# Hooks filled in later, each failing until its script exists
+ACCURACY_SCRIPT ?= dv/model/accuracy.py
+COVERAGE_SCRIPT ?= dv/coverage/run.sh
+FORMAL_SCRIPT ?= formal/run.sh
+MUTANTS_SCRIPT ?= dv/mutants/run.sh
+
+define hook
+	@test -f $(1) || { echo "make $@: not yet provided ($(1) is missing)"; exit 1; }
+	$(if $(filter %.py,$(1)),python3,bash) $(1)
+endef
+
+accuracy:
+	$(call hook,$(ACCURACY_SCRIPT))
+
+coverage:
+	$(call hook,$(COVERAGE_SCRIPT))
+
+formal:
+	$(call hook,$(FORMAL_SCRIPT))
+
+mutants:
+	$(call hook,$(MUTANTS_SCRIPT))

@@ -1,0 +1,30 @@
+// Reset synchronizer, asserted asynchronously and released on the second clock edge.
+module gr_rst_sync (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic rst_no
+);
+
+  logic [1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[1];
+
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  a_held_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+
+  a_release_order :
+  assert property (@(posedge clk_i) rst_no |-> sync_q[0]);
+`endif
+
+endmodule
