@@ -9,7 +9,7 @@ FLIST ?= rtl/payload.f
 
 export TMPDIR := /tmp
 
-.PHONY: lint elab test synth pnr accuracy coverage formal mutants
+.PHONY: lint elab test synth pnr accuracy coverage formal mutants format timing-acs
 
 # A lint top is a wrapper in rtl/lint/ of the same name or, without one, a module of the file list.
 lint_sources = -f $(LINT_FLIST) $(wildcard rtl/lint/$(1).sv)
@@ -58,3 +58,13 @@ formal:
 
 mutants:
 	$(call hook,$(MUTANTS_SCRIPT))
+
+VERIBLE_FLAGS = --indentation_spaces=2 --wrap_spaces=4 --port_declarations_indentation=indent \
+  --formal_parameters_indentation=indent --named_parameter_indentation=indent \
+  --named_port_indentation=indent --column_limit=100
+
+format:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace rtl/*.sv
+
+timing-acs:
+	syn/acs/run.sh

@@ -4,42 +4,42 @@ package gr_ctc_pkg;
   // BUILD CONFIGURATION
 
   typedef struct packed {
-    int unsigned windows;      // SISO windows in the build (W)
-    int unsigned n_max;        // largest block in couples
-    logic [3:1]  code_fb;      // feedback taps on s1..s3
-    logic [3:2]  code_b;       // input B into s2 and s3
-    logic [3:0]  code_y;       // parity Y taps on u, s1..s3
-    logic [3:0]  code_w;       // parity W taps on u, s1..s3
+    int unsigned windows;       // SISO windows in the build (W)
+    int unsigned n_max;         // largest block in couples
+    logic [3:1]  code_fb;       // feedback taps on s1..s3
+    logic [3:2]  code_b;        // input B into s2 and s3
+    logic [3:0]  code_y;        // parity Y taps on u, s1..s3
+    logic [3:0]  code_w;        // parity W taps on u, s1..s3
     bit          has_encoder;
     bit          has_dma;
-    int unsigned ctx_depth;    // context queue entries
-    int unsigned status_depth; // status FIFO entries
+    int unsigned ctx_depth;     // context queue entries
+    int unsigned status_depth;  // status FIFO entries
   } gr_ctc_cfg_t;
 
   localparam gr_ctc_cfg_t GR_CFG_PAYLOAD = '{
-    windows:      8,
-    n_max:        4096,
-    code_fb:      3'b101,
-    code_b:       2'b11,
-    code_y:       4'b1101,
-    code_w:       4'b1001,
-    has_encoder:  1'b1,
-    has_dma:      1'b0,
-    ctx_depth:    64,
-    status_depth: 16
+      windows: 8,
+      n_max: 4096,
+      code_fb: 3'b101,
+      code_b: 2'b11,
+      code_y: 4'b1101,
+      code_w: 4'b1001,
+      has_encoder: 1'b1,
+      has_dma: 1'b0,
+      ctx_depth: 64,
+      status_depth: 16
   };
 
   localparam gr_ctc_cfg_t GR_CFG_GATEWAY = '{
-    windows:      16,
-    n_max:        4096,
-    code_fb:      3'b101,
-    code_b:       2'b11,
-    code_y:       4'b1101,
-    code_w:       4'b1001,
-    has_encoder:  1'b0,
-    has_dma:      1'b1,
-    ctx_depth:    64,
-    status_depth: 16
+      windows: 16,
+      n_max: 4096,
+      code_fb: 3'b101,
+      code_b: 2'b11,
+      code_y: 4'b1101,
+      code_w: 4'b1001,
+      has_encoder: 1'b0,
+      has_dma: 1'b1,
+      ctx_depth: 64,
+      status_depth: 16
   };
 
   // NAMED WIDTHS
@@ -47,10 +47,10 @@ package gr_ctc_pkg;
   localparam int unsigned MaxWindows = 16;
   localparam int unsigned NMax = 4096;
   localparam int unsigned NMin = 16;
-  localparam int unsigned LenWidth = 13;       // 0..4096
-  localparam int unsigned CoupleWidth = 12;    // couple index 0..4095
+  localparam int unsigned LenWidth = 13;  // 0..4096
+  localparam int unsigned CoupleWidth = 12;  // couple index 0..4095
   localparam int unsigned BankWidth = 4;
-  localparam int unsigned WinCountWidth = 5;   // 1..16
+  localparam int unsigned WinCountWidth = 5;  // 1..16
   localparam int unsigned SoftWidth = 8;
   localparam int unsigned ExtWidth = 10;
   localparam int unsigned GammaWidth = 11;
@@ -58,22 +58,22 @@ package gr_ctc_pkg;
   localparam int unsigned BndWidth = 12;
   localparam int unsigned NumStates = 8;
   localparam int unsigned SubWinLen = 32;
-  localparam int unsigned SubWinWidth = 6;     // 1..32
+  localparam int unsigned SubWinWidth = 6;  // 1..32
   localparam int unsigned MaskWidth = 32;
-  localparam int unsigned MaskLenWidth = 6;    // 1..32
-  localparam int unsigned IterWidth = 5;       // 1..16
-  localparam int unsigned HalfWidth = 6;       // 0..32
-  localparam int unsigned ScaleWidth = 5;      // 1..16
+  localparam int unsigned MaskLenWidth = 6;  // 1..32
+  localparam int unsigned IterWidth = 5;  // 1..16
+  localparam int unsigned HalfWidth = 6;  // 0..32
+  localparam int unsigned ScaleWidth = 5;  // 1..16
   localparam int unsigned TagWidth = 8;
   localparam int unsigned SeqWidth = 8;
-  localparam int unsigned SoftCountWidth = 15; // up to 6 x 4096
+  localparam int unsigned SoftCountWidth = 15;  // up to 6 x 4096
   localparam int unsigned CrcWidth = 32;
   localparam int unsigned LutIndexWidth = 5;
   localparam int unsigned AxisDataWidth = 64;
   localparam int unsigned AxisSoftLanes = AxisDataWidth / SoftWidth;
   localparam int unsigned InMemRdLatency = 2;  // request to data, input memory
-  localparam int unsigned ExtRdCredits = 8;    // reads a window keeps outstanding
-  localparam int unsigned DecRdLatency = 2;    // request to data, decision memory
+  localparam int unsigned ExtRdCredits = 8;  // reads a window keeps outstanding
+  localparam int unsigned DecRdLatency = 2;  // request to data, decision memory
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
 
@@ -127,15 +127,15 @@ package gr_ctc_pkg;
 
   // Interleaver constants, every value in (bank, offset) form
   typedef struct packed {
-    bo_addr_t [MaxWindows-1:0] win_start; // P0 (w L + f_w - 1) mod N, first j read by window w
-    bo_addr_t [3:0]            q_offset;  // (Q(r) + 1) mod N
-    bo_addr_t                  step_down; // (N - P0) mod N, j to j - 1
-    bo_addr_t                  step_sub;  // 32 P0 mod N, j to j + 32
+    bo_addr_t [MaxWindows-1:0] win_start;  // P0 (w L + f_w - 1) mod N, first j read by window w
+    bo_addr_t [3:0]            q_offset;   // (Q(r) + 1) mod N
+    bo_addr_t                  step_down;  // (N - P0) mod N, j to j - 1
+    bo_addr_t                  step_sub;   // 32 P0 mod N, j to j + 32
   } ilv_const_t;
 
   typedef struct packed {
-    logic [CrcWidth-1:0] factor_full; // x^(2L) mod G
-    logic [CrcWidth-1:0] factor_last; // x^(2 L_last) mod G
+    logic [CrcWidth-1:0] factor_full;  // x^(2L) mod G
+    logic [CrcWidth-1:0] factor_last;  // x^(2 L_last) mod G
   } crc_const_t;
 
   typedef struct packed {
@@ -152,14 +152,14 @@ package gr_ctc_pkg;
     ctx_t                      ctx;
     seq_t                      seq;
     job_flags_t                flags;
-    logic                      empty;      // travels without decoding
-    logic                      in_buf;     // input memory half
-    len_t                      win_len;    // L
-    len_t                      last_len;   // L_last
-    win_count_t                win_eff;    // W_eff
-    logic [SubWinWidth-1:0]    first_sub;  // f, first sub-window of a full window
-    logic [SubWinWidth-1:0]    first_last; // f_last, first sub-window of the last window
-    logic [SoftCountWidth-1:0] soft_count; // expected soft values
+    logic                      empty;       // travels without decoding
+    logic                      in_buf;      // input memory half
+    len_t                      win_len;     // L
+    len_t                      last_len;    // L_last
+    win_count_t                win_eff;     // W_eff
+    logic [SubWinWidth-1:0]    first_sub;   // f, first sub-window of a full window
+    logic [SubWinWidth-1:0]    first_last;  // f_last, first sub-window of the last window
+    logic [SoftCountWidth-1:0] soft_count;  // expected soft values
     ilv_const_t                ilv;
     crc_const_t                crc;
   } job_t;
@@ -175,25 +175,25 @@ package gr_ctc_pkg;
   // STATUS WORD
 
   typedef struct packed {
-    logic       reserved;
-    logic       write_error;
-    logic       read_error;
-    logic       input_missing;
-    logic       aborted;
-    logic       input_long;
-    logic       input_short;
-    logic       config_error;
-    logic       early_stop;
-    logic       crc_pass;
-    half_t      halves;
-    seq_t       seq;
-    tag_t       tag;
+    logic  reserved;
+    logic  write_error;
+    logic  read_error;
+    logic  input_missing;
+    logic  aborted;
+    logic  input_long;
+    logic  input_short;
+    logic  config_error;
+    logic  early_stop;
+    logic  crc_pass;
+    half_t halves;
+    seq_t  seq;
+    tag_t  tag;
   } status_t;
 
   // EXCHANGE WORD AND COUPLES
 
   typedef struct packed {
-    logic [1:0] dec;   // {x1, x2}, natural orientation
+    logic [1:0] dec;  // {x1, x2}, natural orientation
     ext_val_t   v11;
     ext_val_t   v10;
     ext_val_t   v01;
@@ -211,13 +211,9 @@ package gr_ctc_pkg;
   // UNIT INTERFACES
 
   // Window to input memory, private bank, fixed latency InMemRdLatency
-  typedef struct packed {
-    couple_t offset;
-  } in_rd_req_t;
+  typedef struct packed {couple_t offset;} in_rd_req_t;
 
-  typedef struct packed {
-    couple_in_t couple;
-  } in_rd_rsp_t;
+  typedef struct packed {couple_in_t couple;} in_rd_rsp_t;
 
   // Loader to input memory, two couples a cycle
   typedef struct packed {
@@ -230,13 +226,9 @@ package gr_ctc_pkg;
   } in_wr_req_t;
 
   // Window to extrinsic memory, valid/ready, data back in request order
-  typedef struct packed {
-    bo_addr_t addr;
-  } ext_rd_req_t;
+  typedef struct packed {bo_addr_t addr;} ext_rd_req_t;
 
-  typedef struct packed {
-    ext_word_t word;
-  } ext_rd_rsp_t;
+  typedef struct packed {ext_word_t word;} ext_rd_rsp_t;
 
   typedef struct packed {
     bo_addr_t  addr;
@@ -245,15 +237,15 @@ package gr_ctc_pkg;
 
   // Iteration controller to window, held for the whole half
   typedef struct packed {
-    logic                   interleaved;  // half type
-    logic                   first_half;   // exchange reads replaced by zeros
-    logic                   first_iter;   // boundary values replaced by zeros
+    logic                   interleaved;    // half type
+    logic                   first_half;     // exchange reads replaced by zeros
+    logic                   first_iter;     // boundary values replaced by zeros
     logic                   log_map;
     logic [ScaleWidth-1:0]  scale;
     logic [1:0]             crc_mode;
-    logic                   crc_init_ones; // window 0 only
-    len_t                   win_len;       // this window's length
-    logic [SubWinWidth-1:0] first_sub;     // this window's first sub-window length
+    logic                   crc_init_ones;  // window 0 only
+    len_t                   win_len;        // this window's length
+    logic [SubWinWidth-1:0] first_sub;      // this window's first sub-window length
   } win_cmd_t;
 
   typedef struct packed {
@@ -269,7 +261,7 @@ package gr_ctc_pkg;
   } dec_rd_req_t;
 
   typedef struct packed {
-    logic [15:0] bits; // couple i in bits [2i+1:2i], x1 in the lower bit
+    logic [15:0] bits;  // couple i in bits [2i+1:2i], x1 in the lower bit
   } dec_rd_rsp_t;
 
   // CODE FUNCTIONS
@@ -311,7 +303,7 @@ package gr_ctc_pkg;
     logic found;
     logic hit;
     result = '0;
-    found = 1'b0;
+    found  = 1'b0;
     for (int t = 1; t < NumStates; t++) begin
       hit = 1'b0;
       for (int z0 = 0; z0 < 4; z0++) begin
@@ -321,7 +313,7 @@ package gr_ctc_pkg;
       end
       if (!hit && !found) begin
         result = 3'(t);
-        found = 1'b1;
+        found  = 1'b1;
       end
     end
     return result;

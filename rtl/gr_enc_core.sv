@@ -452,7 +452,7 @@ module gr_enc_core #(
   a_stream_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
-    {m_axis_tdata_o, m_axis_tkeep_o, m_axis_tuser_o, m_axis_tlast_o}
+      {m_axis_tdata_o, m_axis_tkeep_o, m_axis_tuser_o, m_axis_tlast_o}
   ));
 
   a_keep_packed :

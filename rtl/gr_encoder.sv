@@ -352,13 +352,13 @@ module gr_encoder #(
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_i && !job_ready_o |=> job_valid_i && $stable(
-    job_i
+      job_i
   ));
 
   a_bits_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bits_valid_i && !bits_ready_o |=> bits_valid_i && $stable(
-    {bits_data_i, bits_keep_i, bits_last_i}
+      {bits_data_i, bits_keep_i, bits_last_i}
   ));
 
   a_job_legal :
