@@ -28,7 +28,7 @@ elab-%:
 	  yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
 test:
-	python3 -m pytest -q dv
+	python3 -m pytest -q -n auto dv
 
 synth:
 	syn/run_flow.sh synth $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
