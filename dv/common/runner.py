@@ -1,3 +1,4 @@
+import fcntl
 import os
 import shutil
 from pathlib import Path
@@ -15,6 +16,11 @@ if shutil.which("ccache"):
 # Assertions on, and every variable and X starts from the seed, so that no test
 # passes on a lucky initial state.
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+
+# Coverage runs (GR_COVERAGE=1) add line, branch and cover-point counting, and every run writes
+# its own data file into its build folder, because several tests can share one build.
+COVERAGE = os.environ.get("GR_COVERAGE") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 def read_flist(flist):
@@ -54,24 +60,31 @@ def run(
     build_dir.mkdir(parents=True, exist_ok=True)
     gate_bind = build_dir / "assert_gate_bind.sv"
     bind_text = f"bind {toplevel} gr_tb_assert_gate u_assert_gate (.clk_i({clock}));\n"
-    if not gate_bind.exists() or gate_bind.read_text() != bind_text:
-        gate_bind.write_text(bind_text)
 
+    # Tests that share a build folder can run in parallel, so one builds while the others wait.
     runner = get_runner("verilator")
-    runner.build(
-        sources=[
-            *(read_flist(flist) if flist else []),
-            *(ROOT / source for source in sources),
-            ROOT / "dv/common/gr_tb_assert_gate.sv",
-            gate_bind,
-        ],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=[*BUILD_ARGS, *build_args],
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-    )
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not gate_bind.exists() or gate_bind.read_text() != bind_text:
+            gate_bind.write_text(bind_text)
+        runner.build(
+            sources=[
+                *(read_flist(flist) if flist else []),
+                *(ROOT / source for source in sources),
+                ROOT / "dv/common/gr_tb_assert_gate.sv",
+                gate_bind,
+            ],
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            defines=defines or {},
+            build_args=[*BUILD_ARGS, *(COVERAGE_ARGS if COVERAGE else []), *build_args],
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+        )
+
+    if COVERAGE:
+        label = f"{test_module}_{testcase}" if testcase else test_module
+        plusargs = [*plusargs, f"+verilator+coverage+file+{build_dir / f'coverage_{label}.dat'}"]
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
