@@ -22,14 +22,14 @@ that none exists yet.
        N = 2,048 with W_job = 7 gives L = 296 against 256 couples a bank.
      - high
      - Legality rule L <= N_max / W, otherwise CONFIG_ERROR.
-     - TEST_R1
+     - ``dv/top/test_top_w8.py`` window_legality (N = 4,096 with W_job = 8 accepted, 7 and 1 rejected), ``dv/units/test_job_setup.py`` at W = 1, 8 and 16, and the model's legality tests
    * - R2
      - Per-job constants had one copy and three users, so job n+1's setup
        changed job n's interleaver in mid-decode.
      - high
      - The job record carries every derived constant and each stage latches
        its own copy at handoff.
-     - TEST_R2
+     - ``dv/top/test_top_jobs.py`` back_to_back and random_jobs, per-half exchange words against the model
    * - R3
      - Contended reads could return out of order (N = 424, W_job = 8), and
        the stall bound was wrong with several requests queued at one bank.
@@ -37,93 +37,93 @@ that none exists yet.
      - In-order queues at the window side, only the head bids, fixed read
        latency, round-robin per bank port, bound W_eff - 1 cycles a head
        request.
-     - TEST_R3
+     - ``dv/units/test_ext_mem.py`` (contended streams, order, worst head wait), ``formal/ext_mem`` (writes, ports, reads, stall), contended jobs in ``dv/top/test_top_w8.py``
    * - R4
      - The ARP formula used P0 as multiplier and offset: N = 48, P0 = 11
        gave pi(0) = pi(1).
      - high
      - pi(j) = (P0 j + Q(j mod 4) + 1) mod N with the permutation rule and a
        worked example in the algorithm specification.
-     - TEST_R4
+     - ``dv/units/test_ilv_agen.py`` and ``dv/top/test_top_jobs.py`` arp_example, ``formal/agen`` permutation proof, the model's worked-example test
    * - R5
      - The couple swap missed the hard decisions, so jobs ending on an
        interleaved half returned wrong bits at a quarter of the couples.
      - high
      - Every field indexed by the couple's bits is swapped on read and
        write, decisions included.
-     - TEST_R5
+     - ``dv/top/test_top_jobs.py`` random_jobs (jobs ending on an interleaved half and jobs that stop early)
    * - R6
      - The radix-2x2 ACS loop may not close at 15.6 ns at the slow corner.
      - high
      - ACS built for speed and timed alone before the window; a two-stage
        fallback fixed in advance.
-     - TEST_R6
+     - ``make timing-acs``: 8.51 ns alone. Whole-design timing is not closed yet (README, known issues)
    * - R7
      - The latency budget left out setup, the stop test and pipeline
        overheads: about 1,100 cycles at N = 48, I = 8.
      - high
      - Setup within 64 cycles, window starts by addition, 20 cycles of
        overhead a half, the stop test bounded by W_eff + 4 cycles.
-     - TEST_R7
+     - ``dv/top/test_top_w8.py`` latency_w8 (633 cycles)
    * - R8
      - After an abort or reset, bursts shifted onto the wrong jobs for good.
      - high
      - An 8-bit tag per context in TUSER, mismatching bursts discarded and
        counted, rejected jobs consume no input.
-     - TEST_R8
+     - ``dv/top/test_top_control.py`` abort, reset_mid_burst, and ``dv/top/test_top_stream.py`` framing
    * - R9
      - An AXI error response left the gateway's input stream without TLAST,
        and the job never left load.
      - high
      - The DMA closes the stream on a read error and the error travels with
        the job. Write and descriptor errors are reported.
-     - TEST_R9
+     - none yet: the gateway build is not built
    * - R10
      - Statuses of aborted and rejected jobs overtook an earlier job held in
        output, and software matched them to the wrong jobs.
      - medium
      - Tag and sequence number in every status. Dropped and rejected jobs
        travel as empty records and post in order.
-     - TEST_R10
+     - ``dv/top/test_top_control.py`` abort (output held, queue full) and status_backlog
    * - S1
      - A zero-beat or rejected job at the head compared its tag with the next
        job's waiting burst and discarded it.
      - high
      - TREADY stays low until the head job has passed setup and expects at
        least one value. Zero-beat and rejected jobs never touch the stream.
-     - TEST_S1
+     - ``dv/top/test_top_stream.py`` pairing
    * - S2
      - A rejected descriptor's input read filled the gateway DMA's buffer and
        blocked the read channel for good.
      - high
      - The DMA reads a job's input only after setup has accepted the job and
        found K >= 1.
-     - TEST_S2
+     - none yet: the gateway build is not built
    * - S3
      - One missing burst made every later burst mismatch its head job, so
        every later job was lost until an abort.
      - high
      - Pending tags are unique. A burst whose tag belongs to a later pending
        job retires the head jobs with INPUT_MISSING until the tags match.
-     - TEST_S3
+     - ``dv/top/test_top_stream.py`` pairing (missing burst, pending-tag push refused)
    * - S4
      - The tail of a burst cut by reset carried a reused tag and was loaded
        into the new job from couple 0.
      - high
      - A start-of-burst bit in TUSER. Beats without it are discarded while no
        burst is in progress.
-     - TEST_S4
+     - ``dv/top/test_top_control.py`` reset_mid_burst (stale tail and a reused tag)
    * - S5
      - A gateway reset in mid-traffic let read data that the interconnect
        still owed be taken as a descriptor.
      - high
      - CTRL.QUIESCE completes every outstanding AXI transaction before a
        reset, and the reset must also reset the attached AXI port.
-     - TEST_S5
+     - none yet: the gateway build is not built
    * - S6
      - An all-zero burst decoded to all zeros, passed a zero-start CRC and
        was reported as good data.
      - medium
      - The CRC register starts at all ones (window 0 in the stop test, the
        output stage, the transmitter).
-     - TEST_S6
+     - ``dv/top/test_top_jobs.py`` crc_all_zero, the model's CRC tests
