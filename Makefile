@@ -3,7 +3,6 @@ SHELL := /bin/bash
 
 BUILD ?= build
 LINT_FLIST ?= rtl/payload.f
-LINT_TOPS ?= gr_lint_payload_w1 gr_lint_payload_w8
 TOP ?= gr_ctc_payload
 FLIST ?= rtl/payload.f
 
@@ -11,21 +10,23 @@ export TMPDIR := /tmp
 
 .PHONY: lint elab test synth pnr accuracy coverage formal mutants format timing-acs
 
-# A lint top is a wrapper in rtl/lint/ of the same name or, without one, a module of the file list.
-lint_sources = -f $(LINT_FLIST) $(wildcard rtl/lint/$(1).sv)
+# The payload build is linted and elaborated at each of these window counts.
+LINT_WINDOWS ?= 1 8
+LINT_TOP = gr_lint_payload
+LINT_SOURCES = -f $(LINT_FLIST) rtl/lint/$(LINT_TOP).sv
 
-lint: $(addprefix lint-,$(LINT_TOPS))
+lint: $(addprefix lint-w,$(LINT_WINDOWS))
 
-lint-%:
-	verilator --lint-only -Wall rtl/lint/waivers.vlt $(call lint_sources,$*) --top-module $*
-	slang -q -Werror -Wunassigned-variable -Wundriven-port $(call lint_sources,$*) --top $*
+lint-w%:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt $(LINT_SOURCES) --top-module $(LINT_TOP) -GWindows=$*
+	slang -q -Werror -Wunassigned-variable -Wundriven-port $(LINT_SOURCES) --top $(LINT_TOP) -G Windows=$*
 
-elab: $(addprefix elab-,$(LINT_TOPS))
+elab: $(addprefix elab-w,$(LINT_WINDOWS))
 
-elab-%:
+elab-w%:
 	mkdir -p $(BUILD)/elab
-	ELAB_TOP=$* ELAB_FLIST=$(LINT_FLIST) ELAB_FILES="$(wildcard rtl/lint/$*.sv)" \
-	  yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+	ELAB_TOP=$(LINT_TOP) ELAB_FLIST=$(LINT_FLIST) ELAB_FILES="rtl/lint/$(LINT_TOP).sv" ELAB_PARAMS="-G Windows=$*" \
+	  yosys -q -l $(BUILD)/elab/w$*.log -c syn/elab.tcl
 
 test:
 	python3 -m pytest -q -n auto dv

@@ -1,5 +1,7 @@
 set top $::env(ELAB_TOP)
-yosys read_slang -D SYNTHESIS -f $::env(ELAB_FLIST) {*}$::env(ELAB_FILES) --top $top
+set params {}
+if {[info exists ::env(ELAB_PARAMS)]} { set params $::env(ELAB_PARAMS) }
+yosys read_slang -D SYNTHESIS -f $::env(ELAB_FLIST) {*}$::env(ELAB_FILES) {*}$params --top $top
 yosys hierarchy -check -top $top
 yosys proc
 

@@ -1,7 +1,9 @@
-// Lint top for the payload build with 8 windows.
-module gr_lint_payload_w8
+// Lint top for the payload build with a chosen window count.
+module gr_lint_payload
   import gr_ctc_pkg::*;
-(
+#(
+  parameter int unsigned Windows = 8
+) (
   input logic clk_i,
   input logic rst_ni,
   input logic psel_i,
@@ -41,7 +43,7 @@ module gr_lint_payload_w8
   endfunction
 
   gr_ctc_payload #(
-    .CFG(payload_cfg(8))
+    .CFG(payload_cfg(Windows))
   ) u_payload (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
