@@ -840,8 +840,20 @@ def frame_cycle(frame):
     return int(frame.sim_time_end) // PERIOD_PS
 
 
-async def throughput(tb, jobs_count=2):
-    """Back-to-back identical jobs at N = 2048 and six iterations; input and output never stall."""
+def frame_bits(frame, count):
+    """The first count bits of an output frame, first bit in bit 0 of the first beat."""
+    data = np.frombuffer(bytes(frame.tdata), dtype=np.uint8)
+    bits = np.unpackbits(data, bitorder="little")
+    assert bits.size >= count, f"frame of {bits.size} bits, {count} wanted"
+    return bits[:count]
+
+
+async def throughput(tb, jobs_count=2, steady_from=None):
+    """Back-to-back identical jobs at N = 2048 and six iterations; input and output never stall.
+
+    The figure comes from the longest job interval from index steady_from on (by default the
+    last interval), so the first jobs, which find the block idle, can be left out.
+    """
     await tb.start()
     ctx = make_ctx(2048, 0, tb.rng, iterations=6, scale=12, log_map=1, windows=tb.windows,
                    mask=RATE_HALF_MASK[0], mask_len=RATE_HALF_MASK[1])
@@ -861,11 +873,16 @@ async def throughput(tb, jobs_count=2):
 
     ends = [frame_cycle(frame) for frame in tb.dec_frames]
     intervals = [later - earlier for earlier, later in zip(ends, ends[1:])]
-    interval = intervals[-1]
+    steady = intervals[len(intervals) - 1 if steady_from is None else steady_from:]
+    assert steady, f"{jobs_count} jobs give no interval from index {steady_from}"
+    interval = max(steady)
     mbit_s = 2 * ctx["n"] / (interval / CLOCK_HZ) / 1e6
-    tb.record(f"throughput_w{tb.windows}", {
-        "n": ctx["n"], "iterations": 6, "windows": tb.windows, "job_interval_cycles": intervals,
-        "mbit_s_at_64_mhz": round(mbit_s, 2), "target_mbit_s": PAYLOAD_MBIT_S})
+    figures = {"n": ctx["n"], "iterations": 6, "windows": tb.windows,
+               "job_interval_cycles": intervals, "mbit_s_at_64_mhz": round(mbit_s, 2),
+               "target_mbit_s": PAYLOAD_MBIT_S}
+    if steady_from is not None:
+        figures["steady_interval_cycles"] = interval
+    tb.record(f"throughput_w{tb.windows}", figures)
     return mbit_s
 
 
