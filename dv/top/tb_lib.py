@@ -914,7 +914,7 @@ async def latency(tb):
 
 # RUNNER
 
-TOPS = {"w1": ("tb_payload_w1", 1), "w8": ("tb_payload_w8", 8)}
+TOPS = {"w1": 1, "w8": 8}
 
 
 def run_top(variant, test_module, testcase, seed=1):
@@ -922,7 +922,6 @@ def run_top(variant, test_module, testcase, seed=1):
     sys.path.insert(0, str(ROOT / "dv"))
     from common.runner import run
 
-    toplevel, _ = TOPS[variant]
     build_dir = Path(os.environ.get("GR_BUILD_DIR", ROOT / "build")) / "top" / variant
-    return run(str(build_dir), toplevel, test_module, sources=[f"dv/top/tb/{toplevel}.sv"],
-               seed=seed, testcase=testcase)
+    return run(str(build_dir), "tb_payload", test_module, sources=["dv/top/tb/tb_payload.sv"],
+               parameters={"Windows": TOPS[variant]}, seed=seed, testcase=testcase)

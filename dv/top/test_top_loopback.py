@@ -6,7 +6,7 @@ import tb_lib
 from tb_lib import Tb, make_ctx, model
 
 VARIANT = "w1"
-WINDOWS = tb_lib.TOPS[VARIANT][1]
+WINDOWS = tb_lib.TOPS[VARIANT]
 
 RATE_HALF = tb_lib.RATE_HALF_MASK
 RATE_THIRD = (0x3F, 6)

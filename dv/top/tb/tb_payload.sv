@@ -1,8 +1,8 @@
-// Payload top with eight windows, ports named for the stream and APB drivers.
-module tb_payload_w8
+// Payload top with a chosen window count, ports named for the stream and APB drivers.
+module tb_payload
   import gr_ctc_pkg::*;
 #(
-  localparam int unsigned Windows = 8
+  parameter int unsigned Windows = 1
 ) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
