@@ -20,7 +20,7 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 # Coverage runs (GR_COVERAGE=1) add line, branch and cover-point counting, and every run writes
 # its own data file into its build folder, because several tests can share one build.
 COVERAGE = os.environ.get("GR_COVERAGE") == "1"
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/exclusions.vlt")]
 
 
 def read_flist(flist):

@@ -1,0 +1,338 @@
+Verification
+============
+
+Every check of the block compares the RTL with one reference, the NumPy
+fixed-point transaction model (``dv/model``), which was written from the
+algorithm and interface specifications. The tests are cocotb testbenches on
+Verilator. Unit testbenches drive one unit or a small group of units at its
+own ports, and the top-level tests drive the payload top through APB and the
+AXI4-Stream ports with cocotbext-apb and cocotbext-axi. Expected decoded bits
+and per-half exchange words come from the model, or from an independent
+computation in the test, never from the design.
+
+Every simulation is built with assertions on and with ``--x-assign unique``
+and ``--x-initial unique``, so that variables and X values start from the
+seed. Reset is held from time zero. The concurrent assertions at the end of
+each RTL module run in every unit and top-level test.
+
+Unit tests
+----------
+
+The unit tests are in ``dv/units`` and run with ``make test``.
+
+==================  =========================  ================================================
+test                unit under test            checks
+==================  =========================  ================================================
+test_acs            gr_acs_array, gr_tb_pair   radix-2x2 ACS and traceback pair against the
+                                               model over the whole metric range, table edges,
+                                               long recursions across normalization wrap
+test_siso_window    gr_siso_window (W = 1, 8,  one window over several halves against the
+                    16)                        model, zero input, clean codewords, stalls,
+                                               abort and reset in mid-half, full-rate timing
+test_ilv_agen       gr_ilv_agen (W = 1, 8,     the specification's ARP example, every legal
+                    16)                        N up to 64, random jobs with ready gaps, abort
+test_job_setup      gr_job_setup (W = 1, 8,    legality rules at their limits, derived
+                    16)                        constants, push order, abort in every stage,
+                                               reset in mid-setup
+test_ext_mem        gr_ext_mem (W = 4)         contention-free and contended halves, random
+                                               streams, the W_eff - 1 stall bound reached,
+                                               flush in mid-half
+test_iter_ctrl      gr_iter_ctrl,              halves, barrier, stop test with and without
+                    gr_crc_combine             CRC, pipelined jobs, abort in decode
+test_depuncture     gr_depuncture,             pairing and framing rules, every mask length,
+                    gr_input_mem (W = 1, 4)    TREADY rule, buffer ownership, loader rate,
+                                               abort in mid-burst
+test_apb_regs       gr_apb_regs, gr_ctx_queue  register map, push and pending tags, status
+                                               pop, counters, abort marking, access in reset
+test_out_stage      gr_out_stage               decoded stream and status against random jobs
+                                               with backpressure, output rate
+test_encoder        gr_encoder                 every N mod 7 residue, masks, back-to-back
+                                               jobs, reset in mid-codeword, throughput
+test_fifo           gr_fifo                    flop and RAM variants, full and empty,
+                                               random traffic with reset
+test_ram            gr_ram_1p, gr_ram_2p       flop arrays and SRAM macro tilings with
+                                               their PDK models
+test_rr_arb         gr_rr_arb (N = 1, 2, 5,    grant order and the N - 1 wait bound
+                    16)
+test_rst_sync       gr_rst_sync                asynchronous assertion, release on the second
+                                               edge
+==================  =========================  ================================================
+
+Top-level tests
+---------------
+
+The top-level tests are in ``dv/top``. They run on the payload top with one
+window and with eight windows, and check decoded bits, statuses and the
+exchange words of every half against the model.
+
+==================  ================================================================
+test                checks
+==================  ================================================================
+test_top_jobs       random legal jobs over the parameter range and every N mod 7
+                    residue, back-to-back jobs that switch length, mask,
+                    permutation and algorithm, saturated and all-punctured inputs,
+                    every legality rule, the ARP example, the CRC of an all-zero
+                    block, re-encoded output
+test_top_stream     framing (early and late TLAST, foreign tag, start of burst in
+                    mid-burst, stray beats) and burst pairing
+test_top_control    registers and counters, abort in every stage, reset in
+                    mid-burst with an APB access held over it, reset in
+                    mid-decode, reuse of a tag after reset, status backlog
+test_top_loopback   data re-encoded by the block, passed through AWGN in NumPy and
+                    decoded back, encoder backpressure
+test_top_perf       throughput and latency of the one-window build
+test_top_w8         window legality at N = 4096, latency and throughput against
+                    the targets, contended and contention-free jobs back to back
+==================  ================================================================
+
+The corner cases that the requirements name are covered as follows.
+
+============================================  ======================================
+corner case                                   tests
+============================================  ======================================
+every N mod 7 residue                         test_encoder, test_top_jobs,
+                                              test_top_loopback, test_top_w8
+contended interleaver parameters              test_ext_mem, test_top_w8, formal
+                                              ext_mem suite
+saturated and all-punctured inputs            test_acs, test_depuncture,
+                                              test_top_jobs
+back-to-back jobs that switch length, mask    test_top_jobs, test_iter_ctrl,
+and algorithm                                 test_encoder
+abort and reset in mid-burst                  test_depuncture, test_siso_window,
+                                              test_top_control
+============================================  ======================================
+
+Formal proofs
+-------------
+
+SymbiYosys proves two properties at small sizes, in the suites
+``formal/agen`` and ``formal/ext_mem``. The harnesses hold immediate
+assertions only. Each property is also written as concurrent SVA in the RTL
+(the right-hand column), and those assertions run in every simulation.
+
+The interleaver harness instantiates one address generator per window and
+leaves P0 to P3 and the window count free under the legality rules of the
+algorithm specification. One free couple is watched. A bounded run of N + 4
+cycles covers the whole job, because every window has finished by cycle
+N + 1. The extrinsic memory harness has four windows and banks of four
+words, a free window count of 1 to 4, and free request streams on every
+port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 38 18 28
+
+   * - task
+     - property
+     - bound
+     - SVA in the RTL
+   * - agen order, W = 4 and N = 16, 20, 24, 32, W = 1 and N = 40, 64, 72
+     - Every address lies in its window's bank and block, no couple is read
+       twice, and every window reads exactly its length, so the addresses of
+       a half form a permutation.
+     - bounded, depth N + 4
+     - ``a_no_repeat``, ``a_window_length``, ``a_offset_in_window``,
+       ``a_bank_in_range``, ``a_couple_in_block`` (gr_ilv_agen), and the
+       no-repeat check over all windows in the ``tb_agen`` testbench
+   * - agen cover, W = 4 and N = 24, W = 1 and N = 64
+     - A complete interleaved job is reachable with two or more windows
+       (W = 4) and with a window longer than a sub-window (W = 1), so the
+       assumptions leave the interesting jobs in.
+     - cover, depth N + 4
+     - none
+   * - agen hold
+     - Without start, abort or a taken address, no register of the generator
+       changes, so the address order does not depend on ready.
+     - unbounded, k-induction with k = 2
+     - ``a_state_holds_without_take``, ``a_hold_until_taken``
+   * - ext_mem writes
+     - A watched accepted write leaves its queue exactly once, with its own
+       address, before the memory reports idle.
+     - bounded, depth 20
+     - ``a_wr_exactly_once`` (gr_ext_xbar)
+   * - ext_mem ports
+     - Every bank port writes exactly the head granted to it, and no bank is
+       granted to two windows.
+     - bounded, depth 20
+     - ``a_wr_grant_onehot``, ``a_rd_grant_onehot``, ``a_wr_grant_from_head``
+   * - ext_mem reads
+     - Reads return in order, each with the word of its own address, and no
+       response comes without an outstanding read.
+     - bounded, depth 20
+     - ``a_rd_in_order_count``, ``a_rd_fixed_latency``
+   * - ext_mem stall
+     - Every queue head is granted within W_eff - 1 cycles.
+     - unbounded (abc pdr)
+     - ``a_rd_stall_bound``, ``a_wr_stall_bound``
+
+Coverage
+--------
+
+``make coverage`` runs the unit and top-level tests once more with Verilator
+line and user coverage (``--coverage-line --coverage-user``), merges the
+data of every test with ``verilator_coverage`` and reports each file of
+``rtl/``. Testbench code is not counted. A line counts when any coverage
+point on it was hit in any build. A branch is one arm of an ``if``,
+``else``, ``case`` item or ``?:``, and counts when it was taken in any build
+or instance. The target is 90 % of lines and 90 % of branches over
+``rtl/``, and every cover point below must be hit. A miss fails the run.
+
+Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``.
+We exclude only code that is never part of the netlist or never runs:
+
+- assertion code inside ```ifndef SYNTHESIS``,
+- constant functions that are called only at elaboration,
+- the ``default`` arms of state machines whose register can hold only the
+  named states.
+
+The SRAM models of the PDK are not instrumented (``exclusions.vlt``).
+
+Verilator 5.052 does not count an ``if`` arm or ``case`` item whose body is
+a ``return`` statement, so those arms read as missed whether they ran or
+not. This affects ``max_star_lut`` in the package, ``couple_step`` and
+``wrap_add`` in ``gr_encoder`` and ``sat10`` in ``gr_llr``. They are not
+excluded and stay in the figures as misses.
+
+The last run gave the figures below. Every other file of ``rtl/`` reaches
+100 % of lines and branches, apart from ``gr_acs_array``, ``gr_ext_mem`` and
+``gr_ctc_payload``, which hold only instances and continuous assignments and
+have no coverage points.
+
+==============  ===============  ===============  ====================================
+file            lines            branches         missed
+==============  ===============  ===============  ====================================
+gr_ctc_pkg.sv   17/24 (70.8 %)   0/7 (0.0 %)      ``max_star_lut`` arms (return)
+gr_encoder.sv   79/83 (95.2 %)   32/38 (84.2 %)   ``couple_step`` and ``wrap_add``
+                                                  arms (return)
+gr_llr.sv       139/139 (100 %)  47/49 (95.9 %)   ``sat10`` arms (return)
+gr_apb_regs.sv  130/130 (100 %)  56/58 (96.6 %)   ``RING_TAIL`` and ``DESC_ERROR``
+                                                  reads, gateway build only
+total           1997/2008        969/986
+                (99.5 %)         (98.3 %)
+==============  ===============  ===============  ====================================
+
+All 16 cover points were hit. The rarest were C8 (18 aborts in decode), C13
+(20 aborts while loading) and C3 (22 flushes).
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is an event in the RTL, read from the coverage data of the
+line that holds the given source text. It counts when that line was executed,
+or when its condition was taken or not taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 16 30 8
+
+   * - id
+     - event
+     - file
+     - source line
+     - counts when
+   * - C1
+     - A read head waits for a bank that another window holds.
+     - gr_ext_xbar.sv
+     - ``rd_wait_q <= (rd_head_valid[w] && !rd_grant[w] && !rd_flush)``
+     - taken
+   * - C2
+     - A write head waits for a bank that another window holds.
+     - gr_ext_xbar.sv
+     - ``wr_wait_q <= (wr_head_valid[w] && !wr_grant[w])``
+     - taken
+   * - C3
+     - An abort flushes the extrinsic memory.
+     - gr_ext_xbar.sv
+     - ``if (flush_i) begin``
+     - taken
+   * - C4
+     - A job waits for a free decision buffer or a drained memory.
+     - gr_iter_ctrl.sv
+     - ``if (buffer_free && ext_idle_i) state_d = StStart;``
+     - not taken
+   * - C5
+     - The hard decisions agree and the job stops early without a CRC.
+     - gr_iter_ctrl.sv
+     - ``finish_early = 1'b1;``
+     - executed
+   * - C6
+     - The stop test starts a CRC check.
+     - gr_iter_ctrl.sv
+     - ``crc_start_o = 1'b1;``
+     - executed
+   * - C7
+     - A job runs all its iterations.
+     - gr_iter_ctrl.sv
+     - ``finish_natural = 1'b1;``
+     - executed
+   * - C8
+     - A job is aborted while it decodes.
+     - gr_iter_ctrl.sv
+     - ``job_q.flags.aborted <= 1'b1;``
+     - executed
+   * - C9
+     - A burst ends before its job has all its soft values.
+     - gr_depuncture.sv
+     - ``if (set_short) load_d.flags.input_short = 1'b1;``
+     - taken
+   * - C10
+     - A burst carries more soft values than its job.
+     - gr_depuncture.sv
+     - ``if (set_long) load_d.flags.input_long = 1'b1;``
+     - taken
+   * - C11
+     - A job is retired because its burst is missing.
+     - gr_depuncture.sv
+     - ``head_d.flags.input_missing = 1'b1;``
+     - executed
+   * - C12
+     - A burst with a foreign tag is discarded.
+     - gr_depuncture.sv
+     - ``discard = 1'b1;``
+     - executed
+   * - C13
+     - An abort arrives while a burst is loading.
+     - gr_depuncture.sv
+     - ``load_d.flags.aborted = 1'b1;``
+     - executed
+   * - C14
+     - Contexts queued at an abort leave the queue marked.
+     - gr_ctx_queue.sv
+     - ``aborted_left_q <= aborted_left_q - 1'b1;``
+     - executed
+   * - C15
+     - Job setup finds an illegal job after its engines and rejects it.
+     - gr_job_setup.sv
+     - ``end else if (state_q == StWait && all_done && !legal) begin``
+     - taken
+   * - C16
+     - The status FIFO is full and the output stage waits.
+     - gr_out_stage.sv
+     - ``OutStatus: if (status_done) state_q <= OutIdle;``
+     - not taken
+
+Runs
+----
+
+``make formal`` runs every task of both suites in parallel, one task per
+core, and fails unless every task ends in PASS. ``make coverage`` fails on a
+failing test, a figure below the target, a missed cover point or an
+exclusion that no longer matches the RTL.
+
+==============  ===========================================  ==========
+target          result                                       wall time
+==============  ===========================================  ==========
+make formal     14 of 14 tasks PASS                          194 s
+make coverage   56 tests pass, lines 99.5 %, branches        243 s
+                98.3 %, 16 of 16 cover points hit
+==============  ===========================================  ==========
+
+Both ran on an 8-core machine that other jobs were using at the same time,
+so the times are pessimistic. The longest formal task is ``ext_mem
+writes`` (194 s), which sets the floor of ``make formal``. Tasks start
+longest first by the times of the previous run, and a first run without
+them took 275 s. A coverage run whose simulation models are already built
+takes about 130 s.
+
+The gateway build does not exist yet, so its registers and DMA are not
+covered and no top-level test runs sixteen windows.
