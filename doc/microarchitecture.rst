@@ -131,26 +131,26 @@ Core ports
 
 ``gr_ctc_core`` has parameter ``CFG`` and these ports:
 
-===================  =====  ==============  =========================================
-port                 dir    type            meaning
-===================  =====  ==============  =========================================
-abort_i              in     logic           drop the job in decode
-job_valid_i          in     logic           a loaded (or empty) job
-job_ready_o          out    logic
-job_i                in     job_t
-in_rd_valid_o        out    [W] logic       input memory reads, buffer in_rd_buf_o
-in_rd_req_o          out    [W] in_rd_req_t
-in_rd_buf_o          out    logic
-in_rd_rsp_i          in     [W] in_rd_rsp_t
-in_release_o         out    logic           input buffer in_release_buf_o is free
-in_release_buf_o     out    logic
-out_valid_o          out    logic           decoded (or empty) job
-out_ready_i          in     logic
-out_o                out    out_job_t
-dec_rd_valid_i       in     logic           decision read by the output stage
-dec_rd_req_i         in     dec_rd_req_t
-dec_rd_rsp_o         out    dec_rd_rsp_t    DecRdLatency cycles later
-dec_release_i        in     logic           decision buffer dec_release_buf_i is free
-dec_release_buf_i    in     logic
-busy_o               out    logic           a job is decoding
-===================  =====  ==============  =========================================
+=================  ===  ===============  =========================================
+port               dir  type             meaning
+=================  ===  ===============  =========================================
+abort_i            in   logic            drop the job in decode
+job_valid_i        in   logic            a loaded (or empty) job
+job_ready_o        out  logic
+job_i              in   job_t
+in_rd_valid_o      out  [W] logic        input memory reads, buffer in_rd_buf_o
+in_rd_req_o        out  [W] in_rd_req_t
+in_rd_buf_o        out  logic
+in_rd_rsp_i        in   [W] in_rd_rsp_t
+in_release_o       out  logic            input buffer in_release_buf_o is free
+in_release_buf_o   out  logic
+out_valid_o        out  logic            decoded (or empty) job
+out_ready_i        in   logic
+out_o              out  out_job_t
+dec_rd_valid_i     in   logic            decision read by the output stage
+dec_rd_req_i       in   dec_rd_req_t
+dec_rd_rsp_o       out  dec_rd_rsp_t     DecRdLatency cycles later
+dec_release_i      in   logic            decision buffer dec_release_buf_i is free
+dec_release_buf_i  in   logic
+busy_o             out  logic            a job is decoding
+=================  ===  ===============  =========================================
