@@ -618,6 +618,8 @@ def main():
         drawn = []
         for kind in ("control", "datapath"):
             share = count // 2 + (count % 2 if kind == "control" else 0)
+            if not share:
+                continue
             pool = {f"{line.file}:{line.number}": line for line in pools[kind]
                     if (line.file, line.number) not in taken}
             keys = shuf(sorted(pool, key=lambda key: (key.split(":")[0], int(key.split(":")[1]))),
