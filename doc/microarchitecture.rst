@@ -112,7 +112,9 @@ ext_wr_ready_i      in     logic
 ext_wr_req_o        out    ext_wr_req_t
 ==================  =====  ==============  ==============================================
 
-The window keeps at most ``ExtRdCredits`` reads outstanding and accepts
+A window takes exactly L\ :sub:`w` addresses a half. An address offered
+after the last one waits, untaken, until the next start. The window keeps at
+most ``ExtRdCredits`` reads outstanding and accepts
 read data in any cycle (it never backpressures a response). The address
 stream gives, in the natural half, (w, offset) and, in the interleaved half,
 pi(j) in (bank, offset) form, in the order of the backward pass: sub-windows

@@ -86,6 +86,34 @@ EOF
 }
 export -f run_row
 
+# EQUIVALENCE PROOF OF A SURVIVOR
+
+# eqy compares the unit of the row, original against mutated copy, with the RAMs in flops.
+prove_row() {
+  local id=$1
+  local dir=$out/$id
+  local unit
+  unit=$(python3 -c 'import csv, sys; print(next(r["file"] for r in csv.DictReader(open(sys.argv[1], newline="")) if r["id"] == sys.argv[2]))' "$table" "$id")
+  unit=$(basename "$unit" .sv)
+  local sources
+  sources=$(grep -v -E '^[[:space:]]*(#|//|$)' "$root/rtl/payload.f" | tr '\n' ' ')
+  mkdir -p "$dir/eqy"
+  {
+    echo "[gold]"
+    echo "read_slang -D SYNTHESIS $(printf "$root/%s " $sources)--top $unit"
+    echo "prep -top $unit"
+    echo
+    echo "[gate]"
+    echo "read_slang -D SYNTHESIS $(printf "$dir/%s " $sources)--top $unit"
+    echo "prep -top $unit"
+    echo
+    echo "[strategy sat]"
+    echo "use sat"
+    echo "depth 5"
+  } > "$dir/eqy/$id.eqy"
+  (cd "$dir/eqy" && timeout "$limit" eqy -f -j "$jobs" "$id.eqy") > "$dir/eqy/eqy.log" 2>&1
+}
+
 # ALL ROWS, OR THE IDS GIVEN
 
 if [ $# -gt 0 ]; then
@@ -94,6 +122,22 @@ else
   mapfile -t ids < <(python3 -c 'import csv, sys; [print(r["id"]) for r in csv.DictReader(open(sys.argv[1], newline=""))]' "$table")
 fi
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I {} bash -c 'run_row "$1"' _ {}
+
+# Survivors listed as equivalent must pass their proof on every run.
+if [ -f "$waivers" ]; then
+  mapfile -t proofs < <(python3 -c 'import csv, sys; [print(r["id"]) for r in csv.DictReader(open(sys.argv[1], newline="")) if r["kind"] == "equivalent"]' "$waivers")
+  for id in "${proofs[@]}"; do
+    [[ " ${ids[*]} " == *" $id "* ]] || continue
+    [ "$(cat "$out/$id/result" 2>/dev/null)" = "survived" ] || continue
+    if prove_row "$id"; then
+      echo "equivalent" > "$out/$id/proof"
+      echo "$id: equivalent (eqy)"
+    else
+      echo "not proved" > "$out/$id/proof"
+      echo "$id: no equivalence proof, see $out/$id/eqy/eqy.log"
+    fi
+  done
+fi
 
 # SUMMARY
 
@@ -125,8 +169,14 @@ for key in ids:
     seconds_file = Path(out) / key / "seconds"
     seconds = seconds_file.read_text().strip() if seconds_file.exists() else ""
     note = ""
-    if result == "survived" and key in accepted:
-        note = accepted[key]
+    proof_file = Path(out) / key / "proof"
+    proof = proof_file.read_text().strip() if proof_file.exists() else "not run"
+    if result == "survived" and accepted.get(key) == "waived":
+        note = "waived"
+    elif result == "survived" and accepted.get(key) == "equivalent":
+        note = "equivalent" if proof == "equivalent" else f"equivalence {proof}"
+        if proof != "equivalent":
+            failures.append(f"{key}: survived, equivalence {proof}")
     elif result != "killed":
         failures.append(f"{key}: {result}")
     results.append({"id": key, "result": result, "accepted": note, "seconds": seconds,

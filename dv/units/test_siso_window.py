@@ -624,6 +624,51 @@ async def test_full_rate(dut):
         assert out.cycles <= budget, f"L_w = {length} took {out.cycles} cycles, budget {budget}"
 
 
+async def offer_extra_address(dut, length):
+    """Once L_w addresses are taken, offer one more until done and check it is never taken."""
+    taken = 0
+    while taken < length:
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        taken += int(dut.addr_valid_i.value and dut.addr_ready_o.value)
+
+    # The bench drops its valid on the next edge and never drives it again in this half.
+    await FallingEdge(dut.clk_i)
+    offered = 0
+    while True:
+        await FallingEdge(dut.clk_i)
+        dut.addr_valid_i.value = 1
+        dut.addr_i.value = 0x0123
+        await ReadOnly()
+        if dut.done_o.value:
+            break
+        assert not dut.addr_ready_o.value, f"address {length + 1} of a {length}-couple half taken"
+        offered += 1
+    await FallingEdge(dut.clk_i)
+    dut.addr_valid_i.value = 0
+    return offered
+
+
+@cocotb.test()
+async def test_extra_address(dut):
+    """An address offered after the last one of a half is not taken, and the half is unchanged."""
+    rng = random.Random(build_windows() * 101 + 5)
+    bench = WindowBench(dut, rng)
+    await bench.reset()
+    for length in (8, 36):
+        half = Half(length=length, interleaved=False, first_half=True, first_iter=True,
+                    log_map=True, scale=16, crc_mode=CRC_16, crc_init_ones=True,
+                    addr=random_addresses(rng, length), soft=random_soft(rng, length, "random"),
+                    words=[random_word(rng, "random") for _ in range(length)],
+                    stalls=Stalls(addr=1.0, rd_ready=1.0, wr_ready=0.3, rd_latency=(3, 4)))
+        expect = model_half(half)
+        extra = cocotb.start_soon(offer_extra_address(dut, length))
+        out = await bench.run_half(half)
+        offered = await extra
+        assert offered > 0, "no cycle with the extra address offered"
+        check_half(half, out, expect, f"extra address L{length}")
+
+
 # RUNNER
 
 
