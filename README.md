@@ -91,6 +91,10 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | ACS loop alone, slow corner, log-MAP | 8.51 ns logic delay | 14.6 ns | `make timing-acs` |
 | traceback loop alone, slow corner | 4.80 ns | 14.6 ns | `make timing-acs` |
 | encoder, N = 2,048 | 4,106 cycles a job (63.8 Mbit/s) | at least 50 Mbit/s | `make test` (`dv/units/test_encoder.py`) |
+| line and branch coverage of `rtl/` over the unit and top-level tests | 99.5% lines, 98.3% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
+| SymbiYosys proofs (permutation, exactly-once writes, stall bound) | 14 of 14 tasks pass, bounded tasks at the depths in `doc/verification.rst` | every task passes | `make formal` |
+| mutants | 28 of 30 killed, 1 proved equivalent by eqy, 1 waived with its reason | at most two waived | `make mutants` |
+| SISO window alone, payload configuration, synthesis | 254,700 cells, 3.13 mm2 | none stated | `make synth TOP=gr_siso_window` |
 
 ## Known issues
 
@@ -103,6 +107,11 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
   ABC at the slow corner, OpenROAD placement and sizing, ideal clock, no
   clock uncertainty) closed the ACS loop with only 0.008 ns of slack at
   15.6 ns. That run used a local script that is not part of the project.
+- The SISO window is large: 254,700 cells at synthesis in the payload
+  configuration, so the payload build with 8 windows is past two million
+  cells. The ACS arrays are built for speed (about 18,800 cells each) and
+  the sub-window buffers, difference-metric memory and boundary store are
+  in flops. Neither has been traded for area yet.
 - The accuracy margin (0.036 dB) is within the statistical noise of 1,000
   frames a point. The loss comes from the sub-window and window-edge
   initialization one iteration late, not from the number formats.
