@@ -327,6 +327,16 @@ make coverage   56 tests pass, lines 99.5 %, branches        243 s
                 98.3 %, 16 of 16 cover points hit
 ==============  ===========================================  ==========
 
+Both ran on an 8-core machine that other jobs were using at the same time,
+so the times are pessimistic. The longest formal task is ``ext_mem
+writes`` (194 s), which sets the floor of ``make formal``. Tasks start
+longest first by the times of the previous run, and a first run without
+them took 275 s. A coverage run whose simulation models are already built
+takes about 130 s.
+
+The gateway build does not exist yet, so its registers and DMA are not
+covered and no top-level test runs sixteen windows.
+
 Mutants
 -------
 
@@ -350,13 +360,3 @@ waived        M26, reason in ``dv/mutants/waivers.csv``
 M08 survived the first run because no test offered a window an address
 after the last one of its half. ``test_siso_window`` now has that case and
 kills it.
-
-Both ran on an 8-core machine that other jobs were using at the same time,
-so the times are pessimistic. The longest formal task is ``ext_mem
-writes`` (194 s), which sets the floor of ``make formal``. Tasks start
-longest first by the times of the previous run, and a first run without
-them took 275 s. A coverage run whose simulation models are already built
-takes about 130 s.
-
-The gateway build does not exist yet, so its registers and DMA are not
-covered and no top-level test runs sixteen windows.
