@@ -81,6 +81,9 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make timing-acs` | ACS and traceback loops synthesized and timed alone at the slow corner |
 | `make synth`, `make pnr` | OpenROAD flow for `TOP` (default `gr_ctc_payload`) |
 
+CI (`.ci/run`) runs `make lint elab test formal coverage mutants`, about 15
+minutes on 8 cores.
+
 ## Measured results
 
 | figure | result | requirement | measured by |
