@@ -64,11 +64,57 @@ Gateway build ports
 -------------------
 
 Top module ``gr_ctc_gateway``. It has the clock, reset, APB4 and interrupt
-ports of the payload build and one AXI4 master with 64-bit addresses,
-128-bit data, ID width 4, the five channels with their usual signals
-(``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``),
-INCR bursts of up to 16 beats that never cross a 4 KB boundary, and AxCACHE
-0011, AxPROT 000. It has no stream ports.
+ports of the payload build, no stream ports, and one AXI4 master with
+64-bit addresses, 128-bit data and 4-bit IDs. Every burst is INCR with
+16-byte beats, at most 16 beats long, and never crosses a 4 KB boundary.
+
+=================  ===  =====  ===============================================
+port               dir  width  meaning
+=================  ===  =====  ===============================================
+m_axi_awvalid_o    out  1      write address valid
+m_axi_awready_i    in   1      write address ready
+m_axi_awid_o       out  4      0 decoded bits, 1 status word
+m_axi_awaddr_o     out  64     byte address, 16-byte aligned
+m_axi_awlen_o      out  8      beats minus one, 0 to 15
+m_axi_awsize_o     out  3      always 4 (16 bytes)
+m_axi_awburst_o    out  2      always 01 (INCR)
+m_axi_awlock_o     out  1      always 0
+m_axi_awcache_o    out  4      always 0011
+m_axi_awprot_o     out  3      always 000
+m_axi_awqos_o      out  4      always 0
+m_axi_awregion_o   out  4      always 0
+m_axi_wvalid_o     out  1      write data valid
+m_axi_wready_i     in   1      write data ready
+m_axi_wdata_o      out  128    write data, byte i in bits 8i+7:8i
+m_axi_wstrb_o      out  16     byte enables
+m_axi_wlast_o      out  1      last beat of a burst
+m_axi_bvalid_i     in   1      write response valid
+m_axi_bready_o     out  1      write response ready
+m_axi_bid_i        in   4      write response ID
+m_axi_bresp_i      in   2      00 OKAY, 01 EXOKAY, 10 SLVERR, 11 DECERR
+m_axi_arvalid_o    out  1      read address valid
+m_axi_arready_i    in   1      read address ready
+m_axi_arid_o       out  4      0 descriptor, 1 soft input
+m_axi_araddr_o     out  64     byte address, 16-byte aligned
+m_axi_arlen_o      out  8      beats minus one, 0 to 15
+m_axi_arsize_o     out  3      always 4 (16 bytes)
+m_axi_arburst_o    out  2      always 01 (INCR)
+m_axi_arlock_o     out  1      always 0
+m_axi_arcache_o    out  4      always 0011
+m_axi_arprot_o     out  3      always 000
+m_axi_arqos_o      out  4      always 0
+m_axi_arregion_o   out  4      always 0
+m_axi_rvalid_i     in   1      read data valid
+m_axi_rready_o     out  1      read data ready
+m_axi_rid_i        in   4      read data ID
+m_axi_rdata_i      in   128    read data, byte i in bits 8i+7:8i
+m_axi_rresp_i      in   2      as BRESP
+m_axi_rlast_i      in   1      last beat of a burst
+=================  ===  =====  ===============================================
+
+Responses of one ID return in request order, as AXI4 requires. Responses
+of the two IDs may interleave in any way, beat by beat on R. EXOKAY counts
+as OKAY, and SLVERR and DECERR are handled alike.
 
 Register map
 ------------
@@ -259,10 +305,44 @@ An abort while no job is queued, loading or decoding has no effect.
 Gateway DMA
 -----------
 
-Software fills ring entries and writes RING_HEAD. While RING_ENABLE is set
-the DMA fetches the entries from RING_TAIL up to RING_HEAD in order, pushes
-each one as a job with a tag of its own choosing, and advances RING_TAIL. A
-descriptor is 64 bytes, little-endian:
+In the gateway build the DMA is the only source of jobs. A write to
+CTX_PUSH is refused with PSLVERR (counted in CNT_REFUSED, flagged in
+PUSH_REFUSED), and the context registers are kept but unused.
+
+Descriptor ring
+~~~~~~~~~~~~~~~
+
+The ring is an array of RING_SIZE descriptors of 64 bytes at RING_BASE,
+entry i at RING_BASE + 64 i. Software fills entries and then writes
+RING_HEAD, the index of the next entry it will fill. RING_TAIL is the index
+of the next entry the DMA fetches. The ring is empty when the two are equal,
+so software keeps at most RING_SIZE - 1 entries filled. Both indices count
+modulo RING_SIZE, and a RING_HEAD write keeps only the bits below
+log2(RING_SIZE).
+
+- A write to RING_SIZE that is not a power of two from 2 to 256 is refused
+  with PSLVERR. A write to RING_SIZE, RING_BASE_LO or RING_BASE_HI while
+  RING_ENABLE is set is refused with PSLVERR. An accepted RING_SIZE write
+  also sets RING_HEAD and RING_TAIL to zero.
+- Every write to CTRL sets RING_ENABLE to bit 1 of the written value. A
+  descriptor read error clears it.
+- While RING_ENABLE is set, QUIESCE is clear, the ring is not empty and a
+  job slot is free, the DMA reads entry RING_TAIL as one burst of four beats
+  (ARID 0). It has at most one descriptor read outstanding.
+- When all four beats return with OKAY, the DMA pushes the job into the
+  context queue (waiting while the queue is full) and advances RING_TAIL.
+- When any beat returns an error, no field of the descriptor is used,
+  RING_TAIL stays, DESC_ERROR takes the entry's index, IRQ_STATUS.DESC_ERROR
+  is set and RING_ENABLE is cleared. Setting RING_ENABLE again retries the
+  same entry.
+
+The DMA keeps up to eight jobs in flight, from the descriptor read to the
+status write. Each job takes a slot 0 to 7 in turn, and the slot number is
+the job's tag. Sequence numbers count from zero after reset, as for pushes
+in the payload build. A slot is freed when its job's status is written and,
+if the job posts, in the status FIFO.
+
+A descriptor is 64 bytes, little-endian:
 
 ======  ===================================================================
 offset  content
@@ -272,37 +352,83 @@ offset  content
 0x08    CTX_P23
 0x0C    CTX_MASK
 0x10    CTX_CFG
-0x14    CTX_MODE (the tag field is ignored)
-0x18    input address, 64 bits, 16-byte aligned
-0x20    input length in bytes (K expected)
-0x28    output address, 64 bits, 16-byte aligned
-0x30    status address, 64 bits, 16-byte aligned
-0x38    bit 0 interrupt on completion (sets STATUS_READY's source)
+0x14    CTX_MODE (the tag and re-encode fields are ignored)
+0x18    input address, 64 bits, bits 3:0 ignored
+0x20    input length in bytes, bits 15:0 (bits 63:16 ignored)
+0x28    output address, 64 bits, bits 3:0 ignored
+0x30    status address, 64 bits, bits 3:0 ignored
+0x38    bit 0 POST (the status is also posted in the status FIFO), other
+        bits ignored
 ======  ===================================================================
 
-Input soft values are read 16 to a beat, value i in bits 8i+7:8i. The DMA
-reads a job's input only after setup has accepted the job and found
-K >= 1, so a rejected job's input is never read. Decoded bits are written to
-the output address in the byte order of the output stream. The status word
-is written to the status address as a 16-byte beat with the word in bytes
-3:0 and the rest zero, and is also posted in the status FIFO.
+Soft input
+~~~~~~~~~~
 
-Error responses:
+The DMA reads a job's input only when the job is at the head of the front
+end, has passed setup, is legal, expects K >= 1 values and an input buffer
+is free (pairing rule 1 of the soft input stream). A rejected job and a job
+with K = 0 are never read, so their descriptors' input fields are unused.
 
-- An error response on an input read still completes the burst. The
-  remaining values are zero, the job skips decoding and reports READ_ERROR.
-- An error response on an output or status write is reported as WRITE_ERROR
-  in the status FIFO copy.
-- An error response on a descriptor read uses no field of that descriptor,
-  writes its index to DESC_ERROR, sets DESC_ERROR in IRQ_STATUS and clears
-  RING_ENABLE.
+The DMA reads min(length, K) bytes from the input address, 16 values a beat
+with value i of a beat in byte i, in INCR bursts of up to 16 beats that
+never cross a 4 KB boundary, with up to four bursts outstanding (ARID 1).
+Bytes past the amount read are not used. The values reach the front end as
+a burst with the job's tag, so the framing rules of the soft input stream
+apply:
 
-Clearing RING_ENABLE stops new descriptor fetches only, so jobs in flight
-drain. Writing one to CTRL.QUIESCE also stops new input and output requests
-and completes every outstanding AXI transaction. STATE.DMA_IDLE is set when
-nothing is outstanding, and only then may software reset the block without
-leaving the interconnect owed beats. The reset of the gateway build must
-also reset the AXI port of the interconnect it is attached to.
+- A length short of K is zero-filled and reported as INPUT_SHORT. A zero
+  length reads nothing and loads K zeros (INPUT_SHORT).
+- A length over K reads K values and reports INPUT_LONG. The excess is
+  never read.
+
+An error response on an input read beat ends the job's input at that beat.
+The DMA issues no further read for the job and drops the remaining beats
+of its reads in flight. The job is not decoded, produces no output and
+reports READ_ERROR, with INPUT_SHORT and INPUT_LONG clear. The next job's
+input is read as usual.
+
+Decoded bits and status
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A decoded job's 2N bits go to the output address in the byte order of the
+payload build's output stream, 16 bytes a beat, in ceil(N / 64) beats. Every
+byte that holds decoded bits is written, and the last beat's WSTRB marks
+only those (N / 4 bytes in all). The writes are INCR bursts of up to 16
+beats that never cross a 4 KB boundary (AWID 0). A burst's address is issued
+only when all its data is held in the DMA, so a write burst never waits for
+decoding.
+
+Every job, decoded or not, writes its status word to its status address as
+one 16-byte beat (AWID 1) with the word in bytes 3:0, the other bytes zero
+and every WSTRB bit set. The status write is issued after every output write
+of the job has been answered, so a status found in memory means the output
+is in memory. Its WRITE_ERROR bit is set when an output write of the job
+failed. When the descriptor has POST set, the status is then also posted in
+the status FIFO, with WRITE_ERROR set as well when the status write itself
+failed. A job waits in the DMA while the status FIFO is full, and its slot
+stays taken. Statuses are written and posted in push order.
+
+Abort
+~~~~~
+
+An abort drops jobs as in the payload build. The DMA issues no further input
+read for the job that is loading and drops the remaining beats of its reads
+in flight. Slots of dropped jobs stay taken until their ABORTED status is
+written. Descriptor fetches go on while RING_ENABLE is set.
+
+Quiesce
+~~~~~~~
+
+Writing one to CTRL.QUIESCE sets QUIESCE until reset. From the next cycle
+the DMA issues no new read or write address. Every transaction whose address
+was issued, or is waiting for its handshake, completes: its address is
+handed over, its W beats are sent and its R beats and B response are taken.
+STATE.DMA_IDLE reads one when no address is waiting, no W beat is owed and
+no R beat or B response is expected. Only then may software reset the
+block without leaving the interconnect owed beats. The reset of the gateway
+build must also reset the AXI port of the interconnect it is attached to.
+
+In reset every AXI valid output and RREADY and BREADY are low.
 
 Reset
 -----

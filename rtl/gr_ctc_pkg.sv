@@ -264,6 +264,53 @@ package gr_ctc_pkg;
     logic [15:0] bits;  // couple i in bits [2i+1:2i], x1 in the lower bit
   } dec_rd_rsp_t;
 
+  // GATEWAY DMA
+
+  localparam int unsigned AxiAddrWidth = 64;
+  localparam int unsigned AxiDataWidth = 128;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned AxiLenWidth = 8;
+  localparam int unsigned AxiMaxBeats = 16;  // longest burst
+  localparam int unsigned AxiBeatBytes = AxiDataWidth / 8;
+  localparam int unsigned DmaSlots = 8;  // jobs in flight, slot number is the tag
+  localparam int unsigned DmaSlotWidth = $clog2(DmaSlots);
+  localparam int unsigned DmaLenWidth = 16;  // input length in bytes
+  localparam int unsigned DescBeats = 4;  // 64-byte descriptor
+  localparam int unsigned DmaRdBursts = 4;  // input reads outstanding
+  localparam int unsigned RingIndexWidth = 8;
+
+  typedef logic [AxiAddrWidth-1:4] beat_addr_t;  // address of a 16-byte beat
+  typedef logic [DmaSlotWidth-1:0] slot_t;
+  typedef logic [RingIndexWidth-1:0] ring_index_t;
+
+  // Per-job addresses kept from descriptor fetch to status write
+  typedef struct packed {
+    beat_addr_t             in_addr;
+    logic [DmaLenWidth-1:0] in_len;
+    beat_addr_t             out_addr;
+    beat_addr_t             status_addr;
+    logic                   post;
+  } dma_slot_t;
+
+  // Address request of a DMA unit, one burst
+  typedef struct packed {
+    beat_addr_t             addr;
+    logic [AxiLenWidth-1:0] len;   // beats minus one
+  } dma_addr_req_t;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic                    error;
+    logic                    last;
+  } dma_rd_beat_t;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+    logic                    last;
+  } dma_wr_beat_t;
+
   // CODE FUNCTIONS
 
   // Next state, state packed as {s1, s2, s3}
