@@ -31,8 +31,14 @@ gr_apb_regs         APB4 slave, context registers and push, status pop,
                     interrupt, counters
 gr_ctx_queue        64-entry context queue in a RAM wrapper, pending-tag
                     bitmap (256 bits), abort marking
-gr_job_setup        legality checks and every derived constant of the job
-                    record, within 64 cycles, by short sequential engines
+gr_job_setup        job record and the setup sequence, window length and
+                    count, soft value count, within 64 cycles
+gr_setup_legality   field limits, permutation rule, N against the code
+                    period, P0 coprime with N, L against the bank depth
+gr_setup_ilv        interleaver constants and window starts in (bank,
+                    offset) form
+gr_setup_crc        CRC fold factors x\ :sup:`2L` and x\ :sup:`2 L_last`
+                    mod G
 gr_depuncture       pairing rules, framing, depuncturing at two couples a
                     cycle, input buffer ownership
 gr_input_mem        2 buffers x W banks, two couples (96 bits) a word, 1P
@@ -70,10 +76,34 @@ so that every window takes alpha from its left neighbour and beta from its
 right neighbour (with the circular wrap over W\ :sub:`eff` windows) for the
 constituent decoder of the half that just ended.
 
-After a natural half from h = 2 on, with early stop enabled, the next half
-starts only when the stop test has resolved (W\ :sub:`eff` + 4 cycles at
-most). This keeps the decisions that the test checked, and it costs fewer
-cycles than the budget's margin.
+After a natural half from h = 2 on, a job with early stop runs the stop test
+at the barrier. Without a CRC the test reads only the mismatch flags of the
+windows, which are ready at the barrier, and the next half starts without
+delay. With a CRC the controller pulses ``crc_start`` and holds the next
+half until ``gr_crc_combine`` returns the block remainder. The fold takes
+one window a cycle, and the next half starts W\ :sub:`eff` cycles later than
+it would without the test. A passing test ends the job after the same
+W\ :sub:`eff` cycles.
+
+We hold the whole half rather than start it at once and delay only its
+decision writes. The hold keeps the decisions that the test checks in place
+until its result is known, and its cost is small against every target. A job
+whose test never passes runs I - 1 tests and loses (I - 1) W\ :sub:`eff`
+cycles:
+
+=====================================  ==============  =========  ====================
+job                                    W\ :sub:`eff`   hold       target
+=====================================  ==============  =========  ====================
+N = 48, I = 8, W\ :sub:`job` = 8       6               42 cycles  latency at most
+                                                                  1,000 cycles
+N = 2,048, I = 6, W\ :sub:`job` = 8    8               40 cycles  50 Mbit/s, a job
+                                                                  every 5,242 cycles
+N = 2,048, I = 6, W\ :sub:`job` = 16   16              80 cycles  100 Mbit/s, a job
+                                                                  every 2,621 cycles
+=====================================  ==============  =========  ====================
+
+The latency test at N = 48 runs with the CRC-16 stop test on and never
+passes it, so its figure includes the 42 cycles.
 
 SISO window ports
 -----------------

@@ -1,4 +1,4 @@
-// Job setup: legality checks and the derived constants of the job record.
+// Job setup sequencing and the job record with its derived constants.
 module gr_job_setup
   import gr_ctc_pkg::*;
 #(
@@ -19,35 +19,9 @@ module gr_job_setup
   output tag_t tag_release_tag_o
 );
 
-  // Period of the state map with both inputs zero
-  function automatic int unsigned code_period(gr_ctc_cfg_t cfg);
-    logic [2:0] state[NumStates];
-    logic identity;
-    for (int unsigned s = 0; s < NumStates; s++) state[s] = 3'(s);
-    for (int unsigned period = 1; period <= NumStates; period++) begin
-      identity = 1'b1;
-      for (int unsigned s = 0; s < NumStates; s++) begin
-        state[s] = code_next(cfg, state[s], 2'b00);
-        if (state[s] != 3'(s)) identity = 1'b0;
-      end
-      if (identity) return period;
-    end
-    return 0;
-  endfunction
-
-  localparam int unsigned CodePeriod = code_period(CFG);
-  localparam int unsigned PeriodWidth = $clog2(CodePeriod + 1);
   localparam int unsigned BankDepth = CFG.n_max / CFG.windows;
-  localparam int unsigned LenBoundWidth = $clog2(BankDepth + 1);
-  localparam int unsigned ResidueCount = 4;
   localparam int unsigned MultCountWidth = $clog2(MaskLenWidth + 1);
   localparam int unsigned SetupCycleLimit = 64;
-  localparam logic [IterWidth-1:0] MaxIterations = 16;
-  localparam logic [ScaleWidth-1:0] MaxScale = 16;
-
-  if (CodePeriod == 0) begin : g_bad_code
-    $error("code taps give a singular state map");
-  end
 
   typedef enum logic [2:0] {
     StIdle,
@@ -57,24 +31,6 @@ module gr_job_setup
     StWait,
     StOut
   } state_e;
-
-  // Const converter items
-  typedef enum logic [2:0] {
-    ItemStepDown,
-    ItemStepSub,
-    ItemQ1,
-    ItemQ2,
-    ItemQ3,
-    ConstItems
-  } const_item_e;
-
-  // Chain converter items
-  typedef enum logic [1:0] {
-    ItemFirst,
-    ItemLast,
-    ItemWindowStep,
-    ChainItems
-  } chain_item_e;
 
   typedef logic [SoftCountWidth-1:0] soft_count_t;
   typedef logic [SubWinWidth-1:0] sub_len_t;
@@ -120,39 +76,21 @@ module gr_job_setup
   job_flags_t aborted_flags;
   job_flags_t error_flags;
 
-  logic       basic_ok;
-  logic       len_ok_q;
-  logic       period_ok_q;
-  logic       coprime_q;
+  logic       fields_ok;
+  logic       checks_done;
   logic       legal;
 
   logic       have_len_q;
   logic       have_shape_q;
-  logic       have_step_sub_q;
-  logic       have_first_q;
-  logic       have_last_q;
-  logic       have_window_step_q;
   logic       have_soft_q;
-  logic       have_period_q;
-  logic       have_gcd_q;
-  logic       have_crc_full_q;
-  logic       have_crc_last_q;
   logic       all_done;
   len_t       n;
-  couple_t    p0;
-  couple_t    p1;
-  couple_t    p2;
-  couple_t    p3;
 
   assign n = job_q.ctx.n;
-  assign p0 = job_q.ctx.p0;
-  assign p1 = job_q.ctx.p1;
-  assign p2 = job_q.ctx.p2;
-  assign p3 = job_q.ctx.p3;
   assign ctx_ready_o = state_q == StIdle;
   assign arrive = ctx_valid_i && ctx_ready_o;
   assign clear = abort_i || state_q == StIdle;
-  assign begin_engines = state_q == StCheck && basic_ok && !abort_i;
+  assign begin_engines = state_q == StCheck && fields_ok && !abort_i;
 
   always_comb begin
     aborted_flags = '0;
@@ -160,41 +98,6 @@ module gr_job_setup
     error_flags = '0;
     error_flags.config_error = 1'b1;
   end
-
-  // FIELD CHECKS
-
-  logic [1:0] residue         [ResidueCount];
-  logic       residues_differ;
-  logic [1:0] half_n;
-  logic       n_ok;
-  logic       p_ok;
-  logic       fields_ok;
-
-  assign half_n = n[2:1];
-
-  always_comb begin
-    residue[0] = 2'd1;
-    residue[1] = p0[1:0] + half_n + p1[1:0] + 2'd1;
-    residue[2] = {p0[0], 1'b0} + p2[1:0] + 2'd1;
-    residue[3] = {p0[0], 1'b0} + p0[1:0] + half_n + p3[1:0] + 2'd1;
-    residues_differ = 1'b1;
-    for (int unsigned r = 0; r < ResidueCount; r++) begin
-      for (int unsigned s = r + 1; s < ResidueCount; s++) begin
-        if (residue[r] == residue[s]) residues_differ = 1'b0;
-      end
-    end
-  end
-
-  // An even P0 shares the factor 2 with N, so only odd values go to the GCD engine.
-  assign n_ok = n >= len_t'(NMin) && n <= len_t'(NMax) && n[1:0] == 2'b00;
-  assign p_ok = p0 != '0 && p0[0] && len_t'(p0) < n && len_t'(p1) < n && len_t'(p2) < n
-              && len_t'(p3) < n && residues_differ;
-  assign fields_ok = job_q.ctx.iterations != '0 && job_q.ctx.iterations <= MaxIterations
-                   && job_q.ctx.scale != '0 && job_q.ctx.scale <= MaxScale
-                   && job_q.ctx.mask_len != '0 && job_q.ctx.mask_len <= MaskLenWidth'(MaskWidth)
-                   && job_q.ctx.windows != '0 && job_q.ctx.windows <= win_count_t'(CFG.windows)
-                   && job_q.ctx.crc_mode != 2'd3 && !(job_q.ctx.reencode && !CFG.has_encoder);
-  assign basic_ok = n_ok && p_ok && fields_ok;
 
   // WINDOW LENGTH
 
@@ -252,48 +155,21 @@ module gr_job_setup
     .remainder_o(shape_remainder)
   );
 
-  // BLOCK LENGTH AGAINST THE CODE PERIOD
+  // LEGALITY
 
-  logic period_done;
-  len_t period_remainder;
-  // Only the remainder of the period division is needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  len_t period_quotient;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  gr_seq_divider #(
-    .DIVIDEND_WIDTH(LenWidth),
-    .DIVISOR_WIDTH (PeriodWidth),
-    .QUOTIENT_WIDTH(LenWidth)
-  ) u_period_divider (
+  gr_setup_legality #(
+    .CFG(CFG)
+  ) u_legality (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .clear_i    (clear),
     .start_i    (begin_engines),
-    .dividend_i (n),
-    .divisor_i  (PeriodWidth'(CodePeriod)),
-    .done_o     (period_done),
-    .quotient_o (period_quotient),
-    .remainder_o(period_remainder)
-  );
-
-  // P0 COPRIME WITH N
-
-  logic gcd_done;
-  logic coprime;
-
-  gr_seq_gcd #(
-    .ODD_WIDTH  (CoupleWidth),
-    .OTHER_WIDTH(LenWidth)
-  ) u_gcd (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .clear_i  (clear),
-    .start_i  (begin_engines),
-    .odd_i    (p0),
-    .other_i  (n),
-    .done_o   (gcd_done),
-    .coprime_o(coprime)
+    .ctx_i      (job_q.ctx),
+    .len_done_i (len_done),
+    .win_len_i  (win_len),
+    .fields_ok_o(fields_ok),
+    .done_o     (checks_done),
+    .legal_o    (legal)
   );
 
   // SOFT VALUE COUNT
@@ -366,78 +242,60 @@ module gr_job_setup
     end
   end
 
-  // MODULAR PRODUCTS OF P0
+  // INTERLEAVER CONSTANTS
 
-  localparam int unsigned SubOffsetWidth = SubWinWidth - 1;  // f - 1 <= 31
+  logic     [SubWinWidth-1:0] first_sub;
+  logic     [SubWinWidth-1:0] first_last;
+  logic                       step_down_valid;
+  logic                       step_sub_valid;
+  logic                       q1_valid;
+  logic                       q2_valid;
+  logic                       q3_valid;
+  bo_addr_t                   const_value;
+  logic                       consts_done;
+  logic                       chain_conv_done;
+  logic                       chain_run;
+  bank_t                      chain_window;
+  bo_addr_t                   chain_start;
+  logic                       chain_last;
 
-  logic step_sub_done;
-  len_t step_sub;
-  logic first_done;
-  len_t first_product;
-  logic last_done;
-  len_t last_product;
-  logic window_step_done;
-  len_t window_step;
+  assign first_sub  = first_sub_of(win_len);
+  assign first_last = first_sub_of(last_len);
+  assign chain_run  = state_q == StChain;
 
-  gr_seq_mulmod #(
-    .VALUE_WIDTH     (LenWidth),
-    .MULTIPLIER_WIDTH(SubWinWidth)
-  ) u_step_sub (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (clear),
-    .start_i       (begin_engines),
-    .multiplicand_i(len_t'(p0)),
-    .multiplier_i  (SubWinWidth'(SubWinLen)),
-    .modulus_i     (n),
-    .done_o        (step_sub_done),
-    .product_o     (step_sub)
-  );
-
-  gr_seq_mulmod #(
-    .VALUE_WIDTH     (LenWidth),
-    .MULTIPLIER_WIDTH(SubOffsetWidth)
-  ) u_first (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (clear),
-    .start_i       (len_done),
-    .multiplicand_i(len_t'(p0)),
-    .multiplier_i  (SubOffsetWidth'(first_sub_of(win_len) - 1'b1)),
-    .modulus_i     (n),
-    .done_o        (first_done),
-    .product_o     (first_product)
-  );
-
-  gr_seq_mulmod #(
-    .VALUE_WIDTH     (LenWidth),
-    .MULTIPLIER_WIDTH(SubOffsetWidth)
-  ) u_last (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (clear),
-    .start_i       (shape_done),
-    .multiplicand_i(len_t'(p0)),
-    .multiplier_i  (SubOffsetWidth'(first_sub_of(last_len) - 1'b1)),
-    .modulus_i     (n),
-    .done_o        (last_done),
-    .product_o     (last_product)
-  );
-
-  // A legal L fits the bank depth, so the multiplier takes only that many bits.
-  gr_seq_mulmod #(
-    .VALUE_WIDTH     (LenWidth),
-    .MULTIPLIER_WIDTH(LenBoundWidth)
-  ) u_window_step (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (clear),
-    .start_i       (len_done),
-    .multiplicand_i(len_t'(p0)),
-    .multiplier_i  (LenBoundWidth'(win_len)),
-    .modulus_i     (n),
-    .done_o        (window_step_done),
-    .product_o     (window_step)
+  gr_setup_ilv #(
+    .CFG(CFG)
+  ) u_ilv (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (clear),
+    .start_i          (begin_engines),
+    .n_i              (n),
+    .p0_i             (job_q.ctx.p0),
+    .p1_i             (job_q.ctx.p1),
+    .p2_i             (job_q.ctx.p2),
+    .p3_i             (job_q.ctx.p3),
+    .len_done_i       (len_done),
+    .win_len_i        (win_len),
+    .first_sub_i      (first_sub),
+    .shape_done_i     (shape_done),
+    .first_last_i     (first_last),
+    .record_len_i     (have_len_q),
+    .record_win_len_i (job_q.win_len),
+    .record_last_len_i(job_q.last_len),
+    .record_win_eff_i (job_q.win_eff),
+    .step_down_valid_o(step_down_valid),
+    .step_sub_valid_o (step_sub_valid),
+    .q1_valid_o       (q1_valid),
+    .q2_valid_o       (q2_valid),
+    .q3_valid_o       (q3_valid),
+    .const_o          (const_value),
+    .consts_done_o    (consts_done),
+    .chain_ready_o    (chain_conv_done),
+    .chain_run_i      (chain_run),
+    .chain_window_o   (chain_window),
+    .chain_start_o    (chain_start),
+    .chain_last_o     (chain_last)
   );
 
   // CRC FACTORS
@@ -446,226 +304,45 @@ module gr_job_setup
   logic [CrcWidth-1:0] crc_full;
   logic                crc_last_done;
   logic [CrcWidth-1:0] crc_last;
+  logic                crc_done;
 
-  gr_crc_power #(
-    .EXPONENT_WIDTH(LenBoundWidth + 1)
-  ) u_crc_full (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .clear_i   (clear),
-    .start_i   (len_done),
-    .exponent_i({LenBoundWidth'(win_len), 1'b0}),
-    .crc_mode_i(job_q.ctx.crc_mode),
-    .done_o    (crc_full_done),
-    .power_o   (crc_full)
+  gr_setup_crc #(
+    .CFG(CFG)
+  ) u_crc (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clear_i     (clear),
+    .crc_mode_i  (job_q.ctx.crc_mode),
+    .len_done_i  (len_done),
+    .win_len_i   (win_len),
+    .shape_done_i(shape_done),
+    .last_len_i  (last_len),
+    .full_valid_o(crc_full_done),
+    .full_o      (crc_full),
+    .last_valid_o(crc_last_done),
+    .last_o      (crc_last),
+    .done_o      (crc_done)
   );
-
-  gr_crc_power #(
-    .EXPONENT_WIDTH(LenBoundWidth + 1)
-  ) u_crc_last (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .clear_i   (clear),
-    .start_i   (shape_done),
-    .exponent_i({LenBoundWidth'(last_len), 1'b0}),
-    .crc_mode_i(job_q.ctx.crc_mode),
-    .done_o    (crc_last_done),
-    .power_o   (crc_last)
-  );
-
-  // CONSTANTS IN (BANK, OFFSET) FORM
-
-  localparam int unsigned ConstIndexWidth = $clog2(ConstItems + 1);
-  localparam int unsigned ChainIndexWidth = $clog2(ChainItems + 1);
-
-  logic     [         LenWidth:0] q1_sum;
-  logic     [         LenWidth:0] q3_sum;
-  len_t                           q2_sum;
-  len_t     [     ConstItems-1:0] const_items;
-  logic     [     ConstItems-1:0] const_ready;
-  logic                           const_valid;
-  logic     [ConstIndexWidth-1:0] const_index;
-  bo_addr_t                       const_result;
-  logic                           const_done;
-  len_t     [     ChainItems-1:0] chain_items;
-  logic     [     ChainItems-1:0] chain_ready;
-  logic                           chain_valid;
-  logic     [ChainIndexWidth-1:0] chain_index;
-  bo_addr_t                       chain_result;
-  logic                           chain_conv_done;
-
-  // (Q(r) + 1) mod N with Q(1) = N/2 + P1, Q(2) = P2 and Q(3) = N/2 + P3
-  assign q1_sum = (LenWidth + 1)'(n >> 1) + (LenWidth + 1)'(p1) + 1'b1;
-  assign q2_sum = len_t'(p2) + 1'b1;
-  assign q3_sum = (LenWidth + 1)'(n >> 1) + (LenWidth + 1)'(p3) + 1'b1;
-
-  always_comb begin
-    const_items[ItemStepDown] = n - len_t'(p0);
-    const_items[ItemStepSub] = step_sub;
-    const_items[ItemQ1] = len_t'((q1_sum >= (LenWidth + 1)'(n)) ? q1_sum - n : q1_sum);
-    const_items[ItemQ2] = (q2_sum == n) ? '0 : q2_sum;
-    const_items[ItemQ3] = len_t'((q3_sum >= (LenWidth + 1)'(n)) ? q3_sum - n : q3_sum);
-    const_ready = '1;
-    const_ready[ItemStepSub] = have_step_sub_q;
-  end
-
-  gr_bo_convert #(
-    .ITEMS(int'(ConstItems))
-  ) u_const_convert (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (clear),
-    .enable_i      (have_len_q),
-    .win_len_i     (job_q.win_len),
-    .item_ready_i  (const_ready),
-    .item_i        (const_items),
-    .result_valid_o(const_valid),
-    .result_index_o(const_index),
-    .result_o      (const_result),
-    .done_o        (const_done)
-  );
-
-  always_comb begin
-    chain_items[ItemFirst] = first_product;
-    chain_items[ItemLast] = last_product;
-    chain_items[ItemWindowStep] = window_step;
-    chain_ready[ItemFirst] = have_first_q;
-    chain_ready[ItemLast] = have_last_q;
-    chain_ready[ItemWindowStep] = have_window_step_q;
-  end
-
-  gr_bo_convert #(
-    .ITEMS(int'(ChainItems))
-  ) u_chain_convert (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .clear_i       (clear),
-    .enable_i      (have_len_q),
-    .win_len_i     (job_q.win_len),
-    .item_ready_i  (chain_ready),
-    .item_i        (chain_items),
-    .result_valid_o(chain_valid),
-    .result_index_o(chain_index),
-    .result_o      (chain_result),
-    .done_o        (chain_conv_done)
-  );
-
-  // WINDOW STARTS
-
-  // Window w starts its interleaved half at j = wL + f_w - 1, so its start is the running
-  // sum of P0 L mod N plus P0 (f_w - 1) mod N.
-  bo_addr_t first_bo_q;
-  bo_addr_t last_bo_q;
-  bo_addr_t window_step_bo_q;
-  bo_addr_t chain_base_q;
-  bank_t    chain_window_q;
-  logic     chain_last;
-  bo_addr_t chain_next_base;
-  bo_addr_t chain_start;
-
-  assign chain_last = win_count_t'(chain_window_q) == job_q.win_eff - 1'b1;
-
-  gr_bo_add u_chain_base_add (
-    .a_i       (chain_base_q),
-    .b_i       (window_step_bo_q),
-    .win_len_i (job_q.win_len),
-    .last_len_i(job_q.last_len),
-    .win_eff_i (job_q.win_eff),
-    .sum_o     (chain_next_base)
-  );
-
-  gr_bo_add u_chain_start_add (
-    .a_i       (chain_base_q),
-    .b_i       (chain_last ? last_bo_q : first_bo_q),
-    .win_len_i (job_q.win_len),
-    .last_len_i(job_q.last_len),
-    .win_eff_i (job_q.win_eff),
-    .sum_o     (chain_start)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (chain_valid) begin
-      case (chain_item_e'(chain_index))
-        ItemFirst: first_bo_q <= chain_result;
-        ItemLast:  last_bo_q <= chain_result;
-        default:   window_step_bo_q <= chain_result;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chain_window_q <= '0;
-      chain_base_q   <= '0;
-    end else if (state_q != StChain) begin
-      chain_window_q <= '0;
-      chain_base_q   <= '0;
-    end else begin
-      chain_window_q <= chain_window_q + 1'b1;
-      chain_base_q   <= chain_next_base;
-    end
-  end
 
   // PROGRESS FLAGS
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      have_len_q         <= 1'b0;
-      have_shape_q       <= 1'b0;
-      have_step_sub_q    <= 1'b0;
-      have_first_q       <= 1'b0;
-      have_last_q        <= 1'b0;
-      have_window_step_q <= 1'b0;
-      have_soft_q        <= 1'b0;
-      have_period_q      <= 1'b0;
-      have_gcd_q         <= 1'b0;
-      have_crc_full_q    <= 1'b0;
-      have_crc_last_q    <= 1'b0;
-      len_ok_q           <= 1'b0;
-      period_ok_q        <= 1'b0;
-      coprime_q          <= 1'b0;
+      have_len_q   <= 1'b0;
+      have_shape_q <= 1'b0;
+      have_soft_q  <= 1'b0;
     end else if (clear) begin
-      have_len_q         <= 1'b0;
-      have_shape_q       <= 1'b0;
-      have_step_sub_q    <= 1'b0;
-      have_first_q       <= 1'b0;
-      have_last_q        <= 1'b0;
-      have_window_step_q <= 1'b0;
-      have_soft_q        <= 1'b0;
-      have_period_q      <= 1'b0;
-      have_gcd_q         <= 1'b0;
-      have_crc_full_q    <= 1'b0;
-      have_crc_last_q    <= 1'b0;
-      len_ok_q           <= 1'b0;
-      period_ok_q        <= 1'b0;
-      coprime_q          <= 1'b0;
+      have_len_q   <= 1'b0;
+      have_shape_q <= 1'b0;
+      have_soft_q  <= 1'b0;
     end else begin
-      if (len_done) begin
-        have_len_q <= 1'b1;
-        len_ok_q   <= win_len <= len_t'(BankDepth);
-      end
+      if (len_done) have_len_q <= 1'b1;
       if (shape_done) have_shape_q <= 1'b1;
-      if (step_sub_done) have_step_sub_q <= 1'b1;
-      if (first_done) have_first_q <= 1'b1;
-      if (last_done) have_last_q <= 1'b1;
-      if (window_step_done) have_window_step_q <= 1'b1;
       if (soft_last) have_soft_q <= 1'b1;
-      if (period_done) begin
-        have_period_q <= 1'b1;
-        period_ok_q   <= period_remainder != '0;
-      end
-      if (gcd_done) begin
-        have_gcd_q <= 1'b1;
-        coprime_q  <= coprime;
-      end
-      if (crc_full_done) have_crc_full_q <= 1'b1;
-      if (crc_last_done) have_crc_last_q <= 1'b1;
     end
   end
 
-  assign all_done = have_soft_q && have_period_q && have_gcd_q && have_crc_full_q
-                  && have_crc_last_q && const_done;
-  assign legal = len_ok_q && period_ok_q && coprime_q;
+  assign all_done = have_soft_q && checks_done && crc_done && consts_done;
 
   // SEQUENCE AND RECORD
 
@@ -680,7 +357,7 @@ module gr_job_setup
           if (arrive) state_q <= (ctx_aborted_i || abort_i) ? StOut : StCheck;
         end
         StCheck: begin
-          if (abort_i || !basic_ok) begin
+          if (abort_i || !fields_ok) begin
             state_q   <= StOut;
             release_q <= 1'b1;
           end else begin
@@ -745,7 +422,7 @@ module gr_job_setup
         default: begin
           if (abort_i) begin
             job_q <= empty_record(job_q.ctx, job_q.seq, aborted_flags);
-          end else if (state_q == StCheck && !basic_ok) begin
+          end else if (state_q == StCheck && !fields_ok) begin
             job_q <= empty_record(job_q.ctx, job_q.seq, error_flags);
           end else if (state_q == StWait && all_done && !legal) begin
             job_q <= empty_record(job_q.ctx, job_q.seq, error_flags);
@@ -753,26 +430,22 @@ module gr_job_setup
             if (begin_engines) job_q.ilv.q_offset[0] <= '{bank: '0, offset: couple_t'(1)};
             if (len_done) begin
               job_q.win_len   <= win_len;
-              job_q.first_sub <= first_sub_of(win_len);
+              job_q.first_sub <= first_sub;
             end
             if (shape_done) begin
               job_q.win_eff <= win_count_t'(shape_quotient) + win_count_t'(shape_remainder != '0);
               job_q.last_len <= last_len;
-              job_q.first_last <= first_sub_of(last_len);
+              job_q.first_last <= first_last;
             end
             if (soft_last) job_q.soft_count <= soft_product + soft_count_t'(partial_count);
             if (crc_full_done) job_q.crc.factor_full <= crc_full;
             if (crc_last_done) job_q.crc.factor_last <= crc_last;
-            if (const_valid) begin
-              case (const_item_e'(const_index))
-                ItemStepDown: job_q.ilv.step_down <= const_result;
-                ItemStepSub: job_q.ilv.step_sub <= const_result;
-                ItemQ1: job_q.ilv.q_offset[1] <= const_result;
-                ItemQ2: job_q.ilv.q_offset[2] <= const_result;
-                default: job_q.ilv.q_offset[3] <= const_result;
-              endcase
-            end
-            if (state_q == StChain) job_q.ilv.win_start[chain_window_q] <= chain_start;
+            if (step_down_valid) job_q.ilv.step_down <= const_value;
+            if (step_sub_valid) job_q.ilv.step_sub <= const_value;
+            if (q1_valid) job_q.ilv.q_offset[1] <= const_value;
+            if (q2_valid) job_q.ilv.q_offset[2] <= const_value;
+            if (q3_valid) job_q.ilv.q_offset[3] <= const_value;
+            if (chain_run) job_q.ilv.win_start[chain_window] <= chain_start;
           end
         end
       endcase

@@ -13,6 +13,9 @@ rtl/gr_seq_divider.sv
 rtl/gr_seq_mulmod.sv
 rtl/gr_seq_gcd.sv
 rtl/gr_crc_power.sv
+rtl/gr_setup_legality.sv
+rtl/gr_setup_ilv.sv
+rtl/gr_setup_crc.sv
 rtl/gr_job_setup.sv
 rtl/gr_depuncture.sv
 rtl/gr_input_mem.sv

@@ -23,6 +23,9 @@ SETUP_SOURCES = [
     "rtl/gr_crc_power.sv",
     "rtl/gr_bo_add.sv",
     "rtl/gr_bo_convert.sv",
+    "rtl/gr_setup_legality.sv",
+    "rtl/gr_setup_ilv.sv",
+    "rtl/gr_setup_crc.sv",
     "rtl/gr_job_setup.sv",
 ]
 
