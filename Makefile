@@ -8,34 +8,79 @@ FLIST ?= rtl/payload.f
 
 export TMPDIR := /tmp
 
-.PHONY: lint elab test synth pnr accuracy coverage formal mutants format timing-acs
+.PHONY: lint lint-gateway elab elab-gateway test synth synth-timing pnr accuracy coverage formal mutants format timing-acs
 
 # The payload build is linted and elaborated at each of these window counts.
 LINT_WINDOWS ?= 1 8
 LINT_TOP = gr_lint_payload
 LINT_SOURCES = -f $(LINT_FLIST) rtl/lint/$(LINT_TOP).sv
 
-lint: $(addprefix lint-w,$(LINT_WINDOWS))
+# The gateway build is linted and elaborated at its own window count.
+GATEWAY_WINDOWS ?= 16
+GATEWAY_LINT_TOP = gr_lint_gateway
+GATEWAY_LINT_SOURCES = -f rtl/gateway.f rtl/lint/$(GATEWAY_LINT_TOP).sv
+
+lint: $(addprefix lint-w,$(LINT_WINDOWS)) lint-gateway
 
 lint-w%:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt $(LINT_SOURCES) --top-module $(LINT_TOP) -GWindows=$*
 	slang -q -Werror -Wunassigned-variable -Wundriven-port $(LINT_SOURCES) --top $(LINT_TOP) -G Windows=$*
 
-elab: $(addprefix elab-w,$(LINT_WINDOWS))
+lint-gateway:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt $(GATEWAY_LINT_SOURCES) --top-module $(GATEWAY_LINT_TOP) \
+	  -GWindows=$(GATEWAY_WINDOWS)
+	slang -q -Werror -Wunassigned-variable -Wundriven-port $(GATEWAY_LINT_SOURCES) --top $(GATEWAY_LINT_TOP) \
+	  -G Windows=$(GATEWAY_WINDOWS)
+
+elab: $(addprefix elab-w,$(LINT_WINDOWS)) elab-gateway
 
 elab-w%:
 	mkdir -p $(BUILD)/elab
 	ELAB_TOP=$(LINT_TOP) ELAB_FLIST=$(LINT_FLIST) ELAB_FILES="rtl/lint/$(LINT_TOP).sv" ELAB_PARAMS="-G Windows=$*" \
 	  yosys -q -l $(BUILD)/elab/w$*.log -c syn/elab.tcl
 
+elab-gateway:
+	mkdir -p $(BUILD)/elab
+	ELAB_TOP=$(GATEWAY_LINT_TOP) ELAB_FLIST=rtl/gateway.f ELAB_FILES="rtl/lint/$(GATEWAY_LINT_TOP).sv" \
+	  ELAB_PARAMS="-G Windows=$(GATEWAY_WINDOWS)" yosys -q -l $(BUILD)/elab/gateway.log -c syn/elab.tcl
+
 test:
 	python3 -m pytest -q -n auto dv
 
+FLOW_RESULTS ?= build/flow/$(TOP)/results/ihp-sg13g2/$(TOP)/base
+FLOW_LOGS ?= build/flow/$(TOP)/logs/ihp-sg13g2/$(TOP)/base
+
+# Run time and peak memory of synthesis go into the flow's log folder.
 synth:
-	syn/run_flow.sh synth $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
+	mkdir -p $(FLOW_LOGS)
+	/usr/bin/time -v -o $(FLOW_LOGS)/synth_time.log \
+	  syn/run_flow.sh synth $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
+	grep -E 'Elapsed \(wall clock\)|Maximum resident set size' $(FLOW_LOGS)/synth_time.log
+
+# Setup timing of the synthesized netlist at the slow corner, before placement
+synth-timing: export DESIGN_NAME = $(TOP)
+synth-timing: export TIMING_NETLIST = $(FLOW_RESULTS)/1_2_yosys.v
+synth-timing: export TIMING_SDC = syn/flow/constraint.sdc
+synth-timing: export TIMING_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_bm_bist_slow_1p08V_125C.lib)
+synth-timing: export TIMING_REPORT = $(BUILD)/synth_timing/$(TOP)
+synth-timing: export TIMING_FANOUT_LIMIT = 32
+synth-timing: export TIMING_SLACK_LIMIT = 0.5
+synth-timing: export TIMING_UNITS = 10
+synth-timing: export TIMING_BROADCAST_LIMIT = 1000
+# The slew limit is the max_transition of the standard-cell library.
+synth-timing: export TIMING_SLEW_LIMIT = 2.5
+synth-timing: export TIMING_WIRE_LOAD =
+
+synth-timing:
+	mkdir -p $(BUILD)/synth_timing
+	sta -no_init -exit syn/synth_timing.tcl | tee $(BUILD)/synth_timing/$(TOP).log
+
+# FLOW_TARGET=grt stops the layout after global routing.
+FLOW_TARGET ?= finish
 
 pnr:
-	syn/run_flow.sh finish $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
+	syn/run_flow.sh $(FLOW_TARGET) $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
 
 # Hooks filled in later, each failing until its script exists
 ACCURACY_SCRIPT ?= dv/model/accuracy.py

@@ -297,7 +297,8 @@ A write of one to CTRL.ABORT drops every job that has not finished decoding:
   to its TLAST or up to the next start of burst,
 - every queued context is removed.
 
-Each dropped job posts ABORTED in push order, at the status FIFO's pace.
+Each dropped job posts ABORTED in push order, at the status FIFO's pace. A
+job that setup has already rejected keeps CONFIG_ERROR instead.
 Jobs that have finished decoding complete normally, re-encoding included.
 Contexts pushed from the cycle after the abort write on are not affected.
 An abort while no job is queued, loading or decoding has no effect.
@@ -324,6 +325,8 @@ log2(RING_SIZE).
   with PSLVERR. A write to RING_SIZE, RING_BASE_LO or RING_BASE_HI while
   RING_ENABLE is set is refused with PSLVERR. An accepted RING_SIZE write
   also sets RING_HEAD and RING_TAIL to zero.
+- After reset RING_SIZE is zero. Until a legal size is written no
+  descriptor is fetched and RING_HEAD keeps all eight bits.
 - Every write to CTRL sets RING_ENABLE to bit 1 of the written value. A
   descriptor read error clears it.
 - While RING_ENABLE is set, QUIESCE is clear, the ring is not empty and a
@@ -335,6 +338,9 @@ log2(RING_SIZE).
   RING_TAIL stays, DESC_ERROR takes the entry's index, IRQ_STATUS.DESC_ERROR
   is set and RING_ENABLE is cleared. Setting RING_ENABLE again retries the
   same entry.
+- A RING_SIZE write while a descriptor read is in flight (possible once
+  RING_ENABLE is clear) drops that descriptor. Its read completes on the
+  bus, but no job is pushed, no error is reported and RING_TAIL is zero.
 
 The DMA keeps up to eight jobs in flight, from the descriptor read to the
 status write. Each job takes a slot 0 to 7 in turn, and the slot number is
@@ -414,7 +420,9 @@ Abort
 An abort drops jobs as in the payload build. The DMA issues no further input
 read for the job that is loading and drops the remaining beats of its reads
 in flight. Slots of dropped jobs stay taken until their ABORTED status is
-written. Descriptor fetches go on while RING_ENABLE is set.
+written. Descriptor fetches go on while RING_ENABLE is set, and a descriptor
+whose push falls in the abort cycle is pushed in the next cycle, so the
+abort does not drop it.
 
 Quiesce
 ~~~~~~~

@@ -186,3 +186,170 @@ dec_release_i      in   logic            decision buffer dec_release_buf_i is fr
 dec_release_buf_i  in   logic
 busy_o             out  logic            a job is decoding
 =================  ===  ===============  =========================================
+
+Gateway DMA
+-----------
+
+In the gateway build ``gr_dma`` replaces the stream ports. It fetches job
+descriptors from the ring and pushes their contexts into the context queue,
+reads each job's soft values when the loader asks for them, and writes the
+decoded bits and the status words. All of it shares one AXI4 master through
+a read port and a write port.
+
+.. code-block:: text
+
+   ring  -> gr_dma_desc -> gr_ctx_queue -> gr_job_setup -> gr_depuncture
+   input -> gr_dma_rd  ------------------------------------^   | load request
+   gr_out_stage -> gr_dma_wr     -> output bits                 |
+                -> gr_dma_status -> status word, status FIFO    |
+   gr_dma_desc, gr_dma_rd     -> gr_dma_rd_port (AR, R)         |
+   gr_dma_wr, gr_dma_status   -> gr_dma_wr_port (AW, W, B)      |
+   slot table (8 entries) <- gr_dma_desc, read by gr_dma_rd, gr_dma_wr, gr_dma_status
+
+==================  ========================================================
+module              role
+==================  ========================================================
+gr_dma              slot table, QUIESCE latch, idle, instances below
+gr_dma_desc         descriptor fetch, slot allocation, job push, RING_TAIL,
+                    DESC_ERROR
+gr_dma_rd           input reads and the soft stream to the loader
+gr_dma_rd_port      AR arbitration, R routing by ID, read burst count
+gr_dma_wr           decoded stream to 128-bit write bursts, one completion
+                    per job
+gr_dma_status       status word write, status FIFO post, slot release
+gr_dma_wr_port      AW arbitration, W steering, B routing, write counts
+==================  ========================================================
+
+Slots, tags and sequence numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job holds one of ``DmaSlots`` (8) slots from its descriptor read to its
+status write. Slots are allocated in turn by a 3-bit pointer and freed in
+the same order by ``gr_dma_status``, so a count of taken slots is all the
+allocator needs. The slot number is the job's tag. A slot returns only after
+its status is written, long after the load released the tag, so a DMA push
+never meets a pending tag. The sequence number is a counter that steps at
+each push.
+
+The slot table keeps what the job needs after its context has gone to the
+queue (``dma_slot_t``: input address and length, output address, status
+address, POST). It is written once per job, at the push, and has three
+combinational read ports, one each for the input reader (by the load request
+tag), the output writer (by the stream tag) and the status writer (by the
+status tag).
+
+The allocation pointer, the count and the table are not touched by an abort.
+Dropped jobs still write their ABORTED status and free their slots in order.
+
+Descriptor fetch
+~~~~~~~~~~~~~~~~
+
+``gr_dma_desc`` starts a fetch when RING_ENABLE is set, QUIESCE is clear,
+RING_TAIL differs from RING_HEAD and fewer than 8 slots are taken. It reads
+the entry as one 4-beat burst with ARID 0 and stages the fields beat by
+beat. When the fourth beat has returned with every beat OKAY, the job is
+offered to the context queue with the next slot as tag and re-encoding off,
+and on the handshake the slot table entry is written and RING_TAIL advances.
+Any error response discards the staged fields and pulses ``desc_error`` with
+the entry index, and ``gr_apb_regs`` then clears RING_ENABLE. The next fetch
+may start in the cycle after the push, so with 8 slots the descriptors of
+later jobs are fetched long before the loader needs them.
+
+Some cases need a rule of their own:
+
+- The context queue refuses a push in an abort cycle, so the push waits one
+  cycle and the job is not dropped by that abort.
+- An accepted RING_SIZE write pulses ``ring_reset``, which zeroes RING_TAIL
+  and drops a fetch in progress. Its read still completes on the bus, but
+  no job is pushed and no DESC_ERROR is reported, because the entry belongs
+  to the old ring.
+- The context queue holds 64 contexts and the DMA at most 8 jobs, so the
+  push never waits for room.
+
+Input reads
+~~~~~~~~~~~
+
+The loader raises ``load_req_valid`` with the tag and K of its head job
+while that job is armed (pairing rule 1). ``gr_dma_rd`` keeps a started bit
+per slot, so a request that stays high until the first beat arrives starts
+the job's read once. The bit is cleared when the slot is allocated again.
+The reader reads min(length, K) bytes in bursts of up to 16 beats that stop
+at every 4 KB boundary.
+
+Read data goes into a 32-beat buffer (``gr_fifo`` in flops). A burst is
+offered only when the buffer has room for all of its beats next to the ones
+already promised to earlier bursts, so RREADY never drops, and at most
+``DmaRdBursts`` (4) bursts are outstanding. At a read latency of 32 cycles
+two 16-beat bursts in flight keep the buffer ahead of the loader, which
+takes one 8-value beat a cycle. The reader turns each 16-byte beat into two
+stream beats and marks the first one of the job with start of burst.
+
+The framing rules of the soft input stream cover most lengths. Two cases
+need a sideband to the loader:
+
+================  ===========================================================
+signal            meaning
+================  ===========================================================
+s_axis_terror_i   the beat stands for an input beat that returned an error.
+                  It is zero, carries TLAST, and ends the job with
+                  READ_ERROR (INPUT_SHORT and INPUT_LONG clear), which
+                  leaves the loader empty and frees its input buffer.
+s_axis_tshort_i   set on the TLAST beat of a length under K. The loader
+                  reports INPUT_SHORT even when the zero lanes of that beat
+                  reach value K-1.
+================  ===========================================================
+
+The sequences the loader sees are:
+
+- Length at least K: the beat that holds value K-1 has its later lanes zero.
+  With a length over K it has no TLAST, and one zero beat with TLAST follows,
+  so the loader reports INPUT_LONG and drains. The excess is never read.
+- Length under K: the last beat has TLAST and ``s_axis_tshort_i`` set.
+- Zero length: one zero beat with start of burst, TLAST and
+  ``s_axis_tshort_i``, and no read.
+- Read error: the failed beat goes out as above, no further burst is offered
+  for the job, and the rest of its bursts in flight are counted off by their
+  last beats and dropped.
+
+On an abort the reader offers no further burst, drops the beats of the
+bursts in flight the same way, removes the buffered beats and forgets the
+job. A beat already offered to the loader stays until it is taken, and the
+loader discards it as the tail of a dropped burst. The next job's read can
+start at once, since its beats come back after the dropped ones.
+
+Output and status writes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gr_dma_wr`` pairs two stream beats into one 16-byte beat (WSTRB from
+TKEEP) and cuts the job's beats into bursts at 16 beats and at 4 KB
+boundaries, starting from the output address of the slot named by TUSER. It
+buffers two whole bursts and offers a burst's address only when all of its
+beats are buffered. When every burst of a job has its response, it signals
+one completion with the OR of their errors.
+
+``gr_dma_status`` takes the statuses in order. The status of a decoded job
+(halves not zero) waits for that job's completion and gets WRITE_ERROR from
+it. The status beat is written with AWID 1, and after its response the word
+is posted in the status FIFO when the slot's POST bit is set, with
+WRITE_ERROR also set by a failed status write. The slot is freed last.
+
+``gr_dma_wr_port`` grants the two requesters an address each in turn and
+keeps the granted IDs in a FIFO that steers W in address order. It routes B
+by BID and counts addresses without a response and W beats still owed.
+
+AXI ports, QUIESCE and idle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both ports drive the constant AXI attributes of the interface
+specification, and RREADY and BREADY are high from the cycle after reset.
+The read port gives the descriptor reader priority, since it has at most one
+read in flight. An address shown on the bus keeps its grant until the
+handshake.
+
+QUIESCE is a latch in ``gr_dma`` that the one-cycle pulse from
+``gr_apb_regs`` sets and only reset clears. The pulse acts in its own cycle
+(the cycle after the CTRL write), and from then on no new address is shown
+on AR or AW. An address already shown stays until its handshake, its W beats
+are sent and its responses taken. A request that was waiting inside the DMA
+is never shown. STATE.DMA_IDLE is the AND of the two ports' idle outputs: no
+address shown, no R beat or B response expected and no W beat owed.

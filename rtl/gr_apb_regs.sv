@@ -42,6 +42,7 @@ module gr_apb_regs #(
   output logic             [                          63:6] ring_base_o,
   output logic             [                           8:0] ring_size_o,
   output logic             [                           7:0] ring_head_o,
+  output logic                                              ring_reset_o,
   input  logic             [                           7:0] ring_tail_i,
   input  logic             [                           7:0] desc_error_index_i,
   input  logic                                              desc_error_i,
@@ -109,6 +110,7 @@ module gr_apb_regs #(
 
   logic  push_write;
   logic  push_refused;
+  logic  ring_refused;
   logic  pop_read;
   logic  pop_empty;
 
@@ -133,7 +135,7 @@ module gr_apb_regs #(
     endcase
   end
 
-  assign write_ok = write && mapped && strobe_ok;
+  assign write_ok = write && mapped && strobe_ok && !ring_refused;
 
   // CONTEXT REGISTERS
 
@@ -238,17 +240,35 @@ module gr_apb_regs #(
   logic [ 7:0] ring_head_q;
 
   if (CFG.has_dma) begin : g_ring
-    logic quiesce_q;
+    logic       quiesce_q;
+    logic       ring_reset_q;
+    logic       ring_setup;
+    logic       size_legal;
+    logic [7:0] size_code;  // size / 2
+    logic [7:0] index_mask;
+
+    // Base and size stay fixed while the ring runs, and only a power of two from 2 to 256 is a
+    // legal size. A refused write completes with PSLVERR and changes nothing.
+    assign ring_setup = paddr_i == RegRingBaseLo || paddr_i == RegRingBaseHi
+        || paddr_i == RegRingSize;
+    assign size_code = pwdata_i[8:1];
+    assign size_legal = pwdata_i[ApbDataWidth-1:9] == '0 && !pwdata_i[0] && size_code != '0
+        && (size_code & (size_code - 1'b1)) == '0;
+    assign ring_refused = write && pstrb_i == '1 && ring_setup
+        && (ring_enable_q || (paddr_i == RegRingSize && !size_legal));
+    assign index_mask = 8'(ring_size_q - 1'b1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         quiesce_q     <= 1'b0;
+        ring_reset_q  <= 1'b0;
         ring_enable_q <= 1'b0;
         ring_base_q   <= '0;
         ring_size_q   <= '0;
         ring_head_q   <= '0;
       end else begin
-        quiesce_q <= write_ok && paddr_i == RegCtrl && pwdata_i[2];
+        quiesce_q    <= write_ok && paddr_i == RegCtrl && pwdata_i[2];
+        ring_reset_q <= write_ok && paddr_i == RegRingSize;
         if (desc_error_i) begin
           ring_enable_q <= 1'b0;
         end else if (write_ok && paddr_i == RegCtrl) begin
@@ -258,21 +278,27 @@ module gr_apb_regs #(
           unique case (paddr_i)
             RegRingBaseLo: ring_base_q[31:6] <= pwdata_i[31:6];
             RegRingBaseHi: ring_base_q[63:32] <= pwdata_i;
-            RegRingSize: ring_size_q <= pwdata_i[8:0];
-            RegRingHead: ring_head_q <= pwdata_i[7:0];
+            RegRingSize: begin
+              ring_size_q <= pwdata_i[8:0];
+              ring_head_q <= '0;
+            end
+            RegRingHead: ring_head_q <= pwdata_i[7:0] & index_mask;
             default: ;
           endcase
         end
       end
     end
 
-    assign quiesce_o = quiesce_q;
+    assign quiesce_o    = quiesce_q;
+    assign ring_reset_o = ring_reset_q;
 
   end else begin : g_no_ring
     logic unused_dma;
 
     assign unused_dma    = ^{ring_tail_i, desc_error_index_i, desc_error_i, dma_idle_i};
     assign quiesce_o     = 1'b0;
+    assign ring_reset_o  = 1'b0;
+    assign ring_refused  = 1'b0;
     assign ring_enable_q = 1'b0;
     assign ring_base_q   = '0;
     assign ring_size_q   = '0;
@@ -418,9 +444,10 @@ module gr_apb_regs #(
 
   // RESPONSE
 
-  assign error     = access && (!mapped || (pwrite_i && !strobe_ok) || push_refused || pop_empty);
+  assign error = access && (!mapped || (pwrite_i && !strobe_ok) || push_refused || pop_empty
+      || ring_refused);
   assign pslverr_o = error;
-  assign prdata_o  = (read && !error) ? read_data : '0;
+  assign prdata_o = (read && !error) ? read_data : '0;
 
   // ASSERTIONS
 
@@ -440,6 +467,16 @@ module gr_apb_regs #(
 
   a_status_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(status_level) <= CFG.status_depth);
+
+  a_ring_size_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ring_size_o) && !ring_size_o[0]);
+
+  a_ring_head_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ring_size_o == '0 || 9'(ring_head_o) < ring_size_o);
+
+  a_ring_reset_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_reset_o |=> !ring_reset_o);
 `endif
 
 endmodule

@@ -79,6 +79,7 @@ module gr_ctc_payload #(
   logic    [             63:6] ring_base;
   logic    [              8:0] ring_size;
   logic    [              7:0] ring_head;
+  logic                        ring_reset;
 
   gr_apb_regs #(
     .CFG(CFG)
@@ -115,6 +116,7 @@ module gr_ctc_payload #(
     .ring_base_o       (ring_base),
     .ring_size_o       (ring_size),
     .ring_head_o       (ring_head),
+    .ring_reset_o      (ring_reset),
     .ring_tail_i       ('0),
     .desc_error_index_i('0),
     .desc_error_i      (1'b0),
@@ -122,7 +124,7 @@ module gr_ctc_payload #(
     .irq_o             (irq_o)
   );
 
-  assign unused_ring = ^{ring_enable, quiesce, ring_base, ring_size, ring_head};
+  assign unused_ring = ^{ring_enable, quiesce, ring_base, ring_size, ring_head, ring_reset};
 
   // CONTEXT QUEUE
 
@@ -189,17 +191,25 @@ module gr_ctc_payload #(
 
   // LOADER AND INPUT MEMORY
 
-  logic       in_wr_valid;
-  in_wr_req_t in_wr_req;
-  logic       in_release;
-  logic       in_release_buf;
-  logic       core_valid;
-  logic       core_ready;
-  job_t       core_job;
-  logic       in_rd_valid    [W];
-  in_rd_req_t in_rd_req      [W];
-  logic       in_rd_buf;
-  in_rd_rsp_t in_rd_rsp      [W];
+  logic                            in_wr_valid;
+  in_wr_req_t                      in_wr_req;
+  logic                            in_release;
+  logic                            in_release_buf;
+  logic                            core_valid;
+  logic                            core_ready;
+  job_t                            core_job;
+  logic                            in_rd_valid     [W];
+  in_rd_req_t                      in_rd_req       [W];
+  logic                            in_rd_buf;
+  in_rd_rsp_t                      in_rd_rsp       [W];
+
+  // The stream source has no use for load requests.
+  logic                            load_req_valid;
+  tag_t                            load_req_tag;
+  logic       [SoftCountWidth-1:0] load_req_count;
+  logic                            unused_load_req;
+
+  assign unused_load_req = ^{load_req_valid, load_req_tag, load_req_count};
 
   gr_depuncture #(
     .CFG(CFG)
@@ -215,6 +225,11 @@ module gr_ctc_payload #(
     .s_axis_tdata_i  (s_axis_tdata_i),
     .s_axis_tuser_i  (s_axis_tuser_i),
     .s_axis_tlast_i  (s_axis_tlast_i),
+    .s_axis_terror_i (1'b0),
+    .s_axis_tshort_i (1'b0),
+    .load_req_valid_o(load_req_valid),
+    .load_req_tag_o  (load_req_tag),
+    .load_req_count_o(load_req_count),
     .query_tag_o     (query_tag),
     .query_pending_i (query_pending),
     .release_o       (load_release),

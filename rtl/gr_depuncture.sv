@@ -4,36 +4,42 @@ module gr_depuncture #(
   parameter type                     job_t    = gr_ctc_pkg::job_t,
   parameter type                     wr_req_t = gr_ctc_pkg::in_wr_req_t
 ) (
-  input  logic                                             clk_i,
-  input  logic                                             rst_ni,
-  input  logic                                             abort_i,
+  input  logic                                              clk_i,
+  input  logic                                              rst_ni,
+  input  logic                                              abort_i,
   // records from job setup
-  input  logic                                             job_valid_i,
-  output logic                                             job_ready_o,
-  input  job_t                                             job_i,
+  input  logic                                              job_valid_i,
+  output logic                                              job_ready_o,
+  input  job_t                                              job_i,
   // soft input stream
-  input  logic                                             s_axis_tvalid_i,
-  output logic                                             s_axis_tready_o,
-  input  logic             [gr_ctc_pkg::AxisDataWidth-1:0] s_axis_tdata_i,
-  input  logic             [       gr_ctc_pkg::TagWidth:0] s_axis_tuser_i,
-  input  logic                                             s_axis_tlast_i,
+  input  logic                                              s_axis_tvalid_i,
+  output logic                                              s_axis_tready_o,
+  input  logic             [ gr_ctc_pkg::AxisDataWidth-1:0] s_axis_tdata_i,
+  input  logic             [        gr_ctc_pkg::TagWidth:0] s_axis_tuser_i,
+  input  logic                                              s_axis_tlast_i,
+  input  logic                                              s_axis_terror_i,
+  input  logic                                              s_axis_tshort_i,
+  // load requests to the DMA
+  output logic                                              load_req_valid_o,
+  output gr_ctc_pkg::tag_t                                  load_req_tag_o,
+  output logic             [gr_ctc_pkg::SoftCountWidth-1:0] load_req_count_o,
   // pending tags
-  output gr_ctc_pkg::tag_t                                 query_tag_o,
-  input  logic                                             query_pending_i,
-  output logic                                             release_o,
-  output gr_ctc_pkg::tag_t                                 release_tag_o,
+  output gr_ctc_pkg::tag_t                                  query_tag_o,
+  input  logic                                              query_pending_i,
+  output logic                                              release_o,
+  output gr_ctc_pkg::tag_t                                  release_tag_o,
   // input memory
-  output logic                                             in_wr_valid_o,
-  output wr_req_t                                          in_wr_req_o,
-  input  logic                                             in_release_i,
-  input  logic                                             in_release_buf_i,
+  output logic                                              in_wr_valid_o,
+  output wr_req_t                                           in_wr_req_o,
+  input  logic                                              in_release_i,
+  input  logic                                              in_release_buf_i,
   // records to the decoder core
-  output logic                                             job_valid_o,
-  input  logic                                             job_ready_i,
-  output job_t                                             job_o,
+  output logic                                              job_valid_o,
+  input  logic                                              job_ready_i,
+  output job_t                                              job_o,
   // events and state
-  output logic                                             discard_o,
-  output logic                                             loading_o
+  output logic                                              discard_o,
+  output logic                                              loading_o
 );
 
   import gr_ctc_pkg::*;
@@ -68,6 +74,8 @@ module gr_depuncture #(
     tag_t                     tag;
     logic                     start;
     logic                     last;
+    logic                     error;
+    logic                     input_short;
   } beat_t;
 
   // MASK PATTERN
@@ -151,6 +159,11 @@ module gr_depuncture #(
   assign armed = head_valid_q && !head_q.empty && head_q.soft_count != '0 && any_free
                  && !load_valid_q;
 
+  // The DMA reads the head job's input while it is armed.
+  assign load_req_valid_o = armed;
+  assign load_req_tag_o = head_q.ctx.tag;
+  assign load_req_count_o = head_q.soft_count;
+
   always_comb begin
     s_axis_tready_o = 1'b0;
     if (!held_valid_q) begin
@@ -167,7 +180,9 @@ module gr_depuncture #(
           data: s_axis_tdata_i,
           tag: s_axis_tuser_i[TagWidth-1:0],
           start: s_axis_tuser_i[TagWidth],
-          last: s_axis_tlast_i
+          last: s_axis_tlast_i,
+          error: s_axis_terror_i,
+          input_short: s_axis_tshort_i
       };
   assign port_take = s_axis_tvalid_i && s_axis_tready_o;
   assign beat = held_valid_q ? held_q : port_beat;
@@ -186,6 +201,7 @@ module gr_depuncture #(
   logic                               set_short;
   logic                               set_long;
   logic                               set_ended;
+  logic                               load_error;
   soft_count_t                        remaining;
   soft_count_t                        remaining_next;
   logic          [LaneCountWidth-1:0] append_count;
@@ -201,6 +217,7 @@ module gr_depuncture #(
     set_short    = 1'b0;
     set_long     = 1'b0;
     set_ended    = 1'b0;
+    load_error   = 1'b0;
     append_count = '0;
 
     if (beat_valid) begin
@@ -243,12 +260,20 @@ module gr_depuncture #(
       endcase
     end
 
+    // A read error ends the burst at its beat, and none of its values are loaded.
+    if (framing && beat.error) begin
+      framing    = 1'b0;
+      load_error = 1'b1;
+      stream_d   = StreamIdle;
+    end
+
     // The beat that holds value K-1 ends the burst, and a later TLAST marks the excess.
     remaining = tag_match ? head_q.soft_count : remaining_q;
     if (framing) begin
       if (remaining <= soft_count_t'(Lanes)) begin
         append_count = LaneCountWidth'(remaining);
         set_ended    = 1'b1;
+        set_short    = beat.last && beat.input_short;
         set_long     = !beat.last;
         stream_d     = beat.last ? StreamIdle : StreamDrain;
       end else begin
@@ -419,6 +444,16 @@ module gr_depuncture #(
     if (set_long) load_d.flags.input_long = 1'b1;
     if (step && last_pair) load_done_d = 1'b1;
 
+    // read error
+    if (load_error && !abort_i) begin
+      busy_d[load_d.in_buf]    = 1'b0;
+      load_d.empty             = 1'b1;
+      load_d.flags.read_error  = 1'b1;
+      load_d.flags.input_short = 1'b0;
+      load_d.flags.input_long  = 1'b0;
+      load_done_d              = 1'b1;
+    end
+
     // buffers
     if (in_release_i) busy_d[in_release_buf_i] = 1'b0;
 
@@ -475,7 +510,7 @@ module gr_depuncture #(
       load_q       <= load_d;
       ended_q      <= ended_d;
       if (framing) remaining_q <= remaining_next;
-      occupancy_q  <= abort_i ? '0 : occupancy_d;
+      occupancy_q  <= (abort_i || load_error) ? '0 : occupancy_d;
       slot_valid_q <= slot_valid_d;
       slot_q       <= slot_d;
       busy_q       <= busy_d;
@@ -558,9 +593,15 @@ module gr_depuncture #(
   a_input_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s_axis_tvalid_i && !s_axis_tready_o |=> s_axis_tvalid_i && $stable(
-      {s_axis_tdata_i, s_axis_tuser_i, s_axis_tlast_i}
+      {s_axis_tdata_i, s_axis_tuser_i, s_axis_tlast_i, s_axis_terror_i, s_axis_tshort_i}
   ))
   else $error("soft input changed before it was taken");
+
+  a_error_ends_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid && beat.error |-> beat.last
+      && (tag_match || (stream_q == StreamLoad && !beat.start)))
+  else $error("read error outside the burst of the load job");
 
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -29,4 +29,4 @@ cd "$work"
 export DESIGN_NAME=$top
 export VERILOG_FILES="${files[*]}"
 export TMPDIR=/tmp
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/flow/config.mk" NUM_CORES="$(nproc)" "$target"
+make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/flow/config.mk" NUM_CORES="${NUM_CORES:-$(nproc)}" "$target"

@@ -388,6 +388,7 @@ def test_apb_regs():
         name="fe_regs",
         toplevel="tb_fe_regs",
         test_module="test_apb_regs",
+        testcase=",".join(PAYLOAD_TESTS),
         flist=None,
         sources=[
             "rtl/gr_ctc_pkg.sv",
@@ -396,6 +397,211 @@ def test_apb_regs():
             "rtl/gr_apb_regs.sv",
             "rtl/gr_ctx_queue.sv",
             "dv/units/tb/tb_fe_regs.sv",
+        ],
+        seed=3,
+    )
+
+
+# GATEWAY RING REGISTERS
+
+RING_BASE_LO = 0x080
+RING_BASE_HI = 0x084
+RING_SIZE = 0x088
+RING_HEAD = 0x08C
+RING_TAIL = 0x090
+DESC_ERROR = 0x094
+RING_ENABLE = 1 << 1
+QUIESCE = 1 << 2
+STATE_RING_ENABLED = 1 << 20
+STATE_DMA_IDLE = 1 << 21
+IRQ_DESC_ERROR = 1 << 3
+LEGAL_SIZES = [1 << bit for bit in range(1, 9)]
+ILLEGAL_SIZES = [0, 1, 3, 6, 12, 96, 255, 257, 384, 512, 1024, 0x102, 0x10004, 0x80000002, 0xFFFFFFFF]
+
+RING_TESTS = ["ring_size_rules", "ring_setup_locked", "ring_head_bits", "ring_gateway_misc"]
+PAYLOAD_TESTS = ["register_map", "push_and_pending", "status_pop", "counters_saturate",
+                 "abort_marks_queue", "state_and_reset"]
+
+
+class RingBench(Bench):
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.pulses = {"ring_reset_o": 0, "quiesce_o": 0}
+        cocotb.start_soon(self.count_pulses())
+
+    async def count_pulses(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            await ReadOnly()
+            for name in self.pulses:
+                self.pulses[name] += int(getattr(self.dut, name).value)
+
+    async def settle(self):
+        await ClockCycles(self.dut.clk_i, 2)
+        return dict(self.pulses)
+
+    async def ring_state(self):
+        return dict(size=await self.read(RING_SIZE), head=await self.read(RING_HEAD),
+                    base_lo=await self.read(RING_BASE_LO), base_hi=await self.read(RING_BASE_HI))
+
+
+async def start_ring(dut):
+    dut.rst_ni.value = 0
+    for name in ["ring_tail_i", "desc_error_index_i", "desc_error_i", "dma_idle_i", "status_valid_i",
+                 "status_i", "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata",
+                 "apb_pstrb", "apb_pprot"]:
+        getattr(dut, name).value = 0
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
+    await ClockCycles(dut.clk_i, 3)
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
+    return RingBench(dut)
+
+
+@cocotb.test()
+async def ring_size_rules(dut):
+    """RING_SIZE takes a power of two from 2 to 256, and an accepted write zeroes RING_HEAD and resets the tail."""
+    bench = await start_ring(dut)
+    for size in LEGAL_SIZES:
+        await bench.write(RING_HEAD, 0xFF)
+        before = await bench.settle()
+        await bench.write(RING_SIZE, size)
+        after = await bench.settle()
+        assert await bench.read(RING_SIZE) == size
+        assert await bench.read(RING_HEAD) == 0, f"RING_HEAD kept after RING_SIZE {size}"
+        assert after["ring_reset_o"] - before["ring_reset_o"] == 1, "no single ring reset pulse"
+        assert int(dut.ring_size_o.value) == size
+
+    # Refused writes: PSLVERR, no change, no reset of the indices
+    await bench.write(RING_SIZE, 64)
+    await bench.write(RING_HEAD, 45)
+    before = await bench.settle()
+    for value in ILLEGAL_SIZES:
+        await bench.write(RING_SIZE, value, error=True)
+    await bench.write(RING_SIZE, 8, error=True, strb=0x1)
+    after = await bench.settle()
+    assert await bench.read(RING_SIZE) == 64
+    assert await bench.read(RING_HEAD) == 45
+    assert after["ring_reset_o"] == before["ring_reset_o"], "a refused RING_SIZE write reset the ring"
+
+    # The same size written again is still an accepted write.
+    await bench.write(RING_SIZE, 64)
+    assert await bench.read(RING_HEAD) == 0
+    assert (await bench.settle())["ring_reset_o"] == after["ring_reset_o"] + 1
+
+
+@cocotb.test()
+async def ring_setup_locked(dut):
+    """While RING_ENABLE is set, RING_SIZE and RING_BASE writes are refused; RING_HEAD writes go through."""
+    bench = await start_ring(dut)
+    await bench.write(RING_SIZE, 16)
+    await bench.write(RING_BASE_LO, 0x1234567F)
+    await bench.write(RING_BASE_HI, 0xDEADBEEF)
+    await bench.write(RING_HEAD, 5)
+    expected = dict(size=16, head=5, base_lo=0x12345640, base_hi=0xDEADBEEF)
+    assert await bench.ring_state() == expected
+    assert int(dut.ring_base_o.value) << 6 == 0xDEADBEEF_12345640
+
+    await bench.write(CTRL, RING_ENABLE)
+    assert await bench.read(STATE) & STATE_RING_ENABLED
+    assert int(dut.ring_enable_o.value) == 1
+    before = await bench.settle()
+    await bench.write(RING_SIZE, 32, error=True)
+    await bench.write(RING_SIZE, 3, error=True)
+    await bench.write(RING_BASE_LO, 0xFFFFFFC0, error=True)
+    await bench.write(RING_BASE_HI, 0x0, error=True)
+    assert await bench.ring_state() == expected
+    assert (await bench.settle())["ring_reset_o"] == before["ring_reset_o"]
+
+    await bench.write(RING_HEAD, 0x1F7)
+    assert await bench.read(RING_HEAD) == 7
+    assert await bench.read(STATE) & STATE_RING_ENABLED, "a RING_HEAD write changed RING_ENABLE"
+
+    # Any CTRL write sets RING_ENABLE to its bit 1, so the setup opens again.
+    await bench.write(CTRL, 0)
+    assert not await bench.read(STATE) & STATE_RING_ENABLED
+    await bench.write(RING_BASE_HI, 0x1)
+    await bench.write(RING_SIZE, 128)
+    assert await bench.ring_state() == dict(size=128, head=0, base_lo=0x12345640, base_hi=0x1)
+
+    # A descriptor read error clears RING_ENABLE, flags DESC_ERROR, and the setup opens again.
+    await bench.write(CTRL, RING_ENABLE | QUIESCE)
+    await bench.write(RING_SIZE, 2, error=True)
+    dut.desc_error_index_i.value = 77
+    await bench.pulse("desc_error_i")
+    assert not await bench.read(STATE) & STATE_RING_ENABLED
+    assert await bench.read(IRQ_STATUS) & IRQ_DESC_ERROR
+    assert await bench.read(DESC_ERROR) == 77
+    await bench.write(RING_SIZE, 2)
+    assert await bench.read(RING_SIZE) == 2
+    assert (await bench.settle())["quiesce_o"] == 1, "QUIESCE is one pulse a write"
+
+
+@cocotb.test()
+async def ring_head_bits(dut):
+    """RING_HEAD keeps only the bits below log2(RING_SIZE), for every size."""
+    bench = await start_ring(dut)
+    for size in LEGAL_SIZES:
+        await bench.write(RING_SIZE, size)
+        for _ in range(6):
+            value = bench.rng.getrandbits(32)
+            await bench.write(RING_HEAD, value)
+            assert await bench.read(RING_HEAD) == value & (size - 1), f"size {size}, wrote {value:#x}"
+            assert int(dut.ring_head_o.value) == value & (size - 1)
+    for tail in (0, 1, 0x80, 0xFF):
+        dut.ring_tail_i.value = tail
+        assert await bench.read(RING_TAIL) == tail
+    await bench.write(RING_TAIL, 0x55)
+    await bench.write(DESC_ERROR, 0x55)
+    assert await bench.read(RING_TAIL) == 0xFF
+
+
+@cocotb.test()
+async def ring_gateway_misc(dut):
+    """Gateway BUILD word, DMA_IDLE, CTX_PUSH refused, posted statuses counted, reset of the ring state."""
+    bench = await start_ring(dut)
+    assert await bench.read(BUILD) == 16 | 1 << 9 | QUEUE_DEPTH << 16 | STATUS_DEPTH << 24
+    for idle in (0, 1):
+        dut.dma_idle_i.value = idle
+        assert bool(await bench.read(STATE) & STATE_DMA_IDLE) == bool(idle)
+
+    await bench.write(CTX_PUSH, 0, error=True)
+    assert await bench.read(CNT_REFUSED) == 1
+    assert await bench.read(IRQ_STATUS) & 0x2
+    assert int(dut.push_valid_o.value) == 0
+
+    word = status_word(bench.rng) | 1 << 30
+    await bench.post_status(word)
+    assert await bench.read(CNT_JOBS) == 1
+    assert await bench.read(STAT_POP) == word
+
+    await bench.write(RING_SIZE, 32)
+    await bench.write(RING_HEAD, 9)
+    await bench.write(CTRL, RING_ENABLE)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
+    assert not await bench.read(STATE) & STATE_RING_ENABLED, "RING_ENABLE survived reset"
+    assert await bench.read(RING_HEAD) == 0
+    await bench.write(RING_SIZE, 4)
+    assert await bench.read(RING_SIZE) == 4
+
+
+def test_apb_regs_ring():
+    run(
+        name="ring_regs",
+        toplevel="tb_ring_regs",
+        test_module="test_apb_regs",
+        testcase=",".join(RING_TESTS),
+        flist=None,
+        sources=[
+            "rtl/gr_ctc_pkg.sv",
+            "rtl/gr_ram_2p.sv",
+            "rtl/gr_fifo.sv",
+            "rtl/gr_apb_regs.sv",
+            "dv/units/tb/tb_ring_regs.sv",
         ],
         seed=3,
     )

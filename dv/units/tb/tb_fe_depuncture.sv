@@ -67,6 +67,13 @@ module tb_fe_depuncture
   in_wr_req_t wr_req;
   tag_t       query_tag;
 
+  logic                      load_req_valid;
+  tag_t                      load_req_tag;
+  logic [SoftCountWidth-1:0] load_req_count;
+  logic                      unused_load_req;
+
+  assign unused_load_req = ^{load_req_valid, load_req_tag, load_req_count};
+
   logic       rd_valid  [WINDOWS];
   in_rd_req_t rd_req    [WINDOWS];
   in_rd_rsp_t rd_rsp    [WINDOWS];
@@ -98,6 +105,11 @@ module tb_fe_depuncture
     .s_axis_tdata_i  (s_axis_tdata_i),
     .s_axis_tuser_i  (s_axis_tuser_i),
     .s_axis_tlast_i  (s_axis_tlast_i),
+    .s_axis_terror_i (1'b0),
+    .s_axis_tshort_i (1'b0),
+    .load_req_valid_o(load_req_valid),
+    .load_req_tag_o  (load_req_tag),
+    .load_req_count_o(load_req_count),
     .query_tag_o     (query_tag),
     .query_pending_i (pending_i[query_tag]),
     .release_o       (release_o),

@@ -55,6 +55,7 @@ module tb_fe_regs
   logic [           8:0] ring_size;
   logic [           7:0] ring_head;
   logic                  ring_enable;
+  logic                  ring_reset;
   logic                  quiesce;
 
   gr_apb_regs #(
@@ -92,6 +93,7 @@ module tb_fe_regs
     .ring_base_o       (ring_base),
     .ring_size_o       (ring_size),
     .ring_head_o       (ring_head),
+    .ring_reset_o      (ring_reset),
     .ring_tail_i       ('0),
     .desc_error_index_i('0),
     .desc_error_i      (1'b0),
@@ -99,7 +101,7 @@ module tb_fe_regs
     .irq_o             (irq_o)
   );
 
-  assign unused_ring = ^{ring_enable, quiesce, ring_base, ring_size, ring_head};
+  assign unused_ring = ^{ring_enable, quiesce, ring_base, ring_size, ring_head, ring_reset};
 
   gr_ctx_queue #(
     .CFG(Cfg)
