@@ -203,33 +203,52 @@ module gr_dma_rd #(
 
   // BEAT BUFFER
 
-  entry_t push_entry;
   entry_t head;
   logic   head_valid;
   logic   pop;
   logic   push_ready;
+  logic   error_ready;
+  logic   error_valid;
+  level_t error_level;
+  logic   unused_error;
   level_t discard_q;  // entries of a dropped job still to be removed
   logic   discarding;
 
-  assign push_entry = '{data: r_beat_i.data, error: r_beat_i.error};
-
+  // The error flags sit in a FIFO of their own, so the data FIFO stays within the flop limit of
+  // the RAM wrappers.
   gr_fifo #(
-    .data_t            (entry_t),
-    .DEPTH             (BufferDepth),
-    .RAM_THRESHOLD_BITS(BufferDepth * $bits(entry_t))
+    .data_t(logic [AxiDataWidth-1:0]),
+    .DEPTH (BufferDepth)
   ) u_buffer (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(keep),
     .push_ready_o(push_ready),
-    .push_data_i (push_entry),
+    .push_data_i (r_beat_i.data),
     .pop_valid_o (head_valid),
     .pop_ready_i (pop),
-    .pop_data_o  (head),
+    .pop_data_o  (head.data),
     .level_o     (level)
   );
 
-  assign discarding = discard_q != '0;
+  gr_fifo #(
+    .data_t(logic),
+    .DEPTH (BufferDepth)
+  ) u_error (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(keep),
+    .push_ready_o(error_ready),
+    .push_data_i (r_beat_i.error),
+    .pop_valid_o (error_valid),
+    .pop_ready_i (pop),
+    .pop_data_o  (head.error),
+    .level_o     (error_level)
+  );
+
+  assign unused_error = ^{error_ready, error_valid, error_level};
+
+  assign discarding   = discard_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
