@@ -8,7 +8,7 @@ FLIST ?= rtl/payload.f
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-gateway elab elab-gateway test synth synth-timing pnr accuracy coverage formal mutants format timing-acs
+.PHONY: lint lint-gateway elab elab-gateway test synth synth-timing area pnr accuracy coverage formal mutants format timing-acs
 
 # The payload build is linted and elaborated at each of these window counts.
 LINT_WINDOWS ?= 1 8
@@ -75,6 +75,13 @@ synth-timing: export TIMING_WIRE_LOAD =
 synth-timing:
 	mkdir -p $(BUILD)/synth_timing
 	sta -no_init -exit syn/synth_timing.tcl | tee $(BUILD)/synth_timing/$(TOP).log
+
+# Cells, area, flops and RAM bits by unit, from a hierarchical synthesis in its own flow variant
+area: TOP = gr_siso_window
+area:
+	FLOW_VARIANT=area SYNTH_HIERARCHICAL=1 syn/run_flow.sh clean_synth $(TOP) $(FLIST)
+	FLOW_VARIANT=area SYNTH_HIERARCHICAL=1 syn/run_flow.sh synth $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
+	python3 syn/area_report.py build/flow/$(TOP) $(TOP) --variant area
 
 # FLOW_TARGET=grt stops the layout after global routing.
 FLOW_TARGET ?= finish

@@ -158,6 +158,49 @@ A first-iteration command (``cmd_i.first_iter``) makes the window use zero
 for every starting vector. The window saves the beta of every sub-window
 start for the next half of the same constituent decoder.
 
+Recursion timing
+----------------
+
+The recursion units are laid out and timed one by one with the flow's SDC,
+which gives 30 % of the cycle to the neighbour on each side of a port. We
+keep the recursion loops, and every path that leaves them, away from the
+ports:
+
+- The backward and forward processors copy ``log_map`` into a local
+  register. The algorithm is held for the whole half, so the copy takes the
+  port delay and the fanout to every correction table out of the loops.
+- The backward processor drives its traceback-check outputs (``step_*``)
+  from registers, one cycle after the difference metrics of the same couple.
+- The forward processor reads the difference-metric memory when a couple
+  enters and registers the couple. A cycle later it registers the six
+  differences read with their corrections lut(\|d\|), and the forward ACS
+  and the traceback pair work on them in the cycle after. A couple leaves
+  for the LLR unit two cycles after it enters (``valid_i`` to ``valid_o``).
+- The traceback unit adds up each rebuilt metric in carry-save form, so the
+  path from the registered differences passes a single carry chain.
+
+Window memories
+---------------
+
+The sub-window buffer and the difference-metric memory hold one RAM per
+half. Sub-window s reuses the half of s - 2 and pops into it only after the
+forward pass has issued every couple of s - 2. A half is therefore never read
+and written in the same cycle, and each half is a single-port RAM. The
+difference-metric memory is written and read two cycles after the buffer, and
+the same holds for it.
+
+The boundary store is one single-port RAM with an entry per decoder and
+sub-window. It keeps states 1 to 7 of each normalized vector, because state 0
+is zero after normalization. A starting-vector read takes the port first,
+and a save that meets it is written one cycle later. Reads and saves each
+come once a sub-window, so a save never waits twice. The last alpha of a half
+comes after the last save, and the two share one normalizer.
+
+The RAM wrappers build an array from SRAM macros when it holds more than
+4,096 bits, and also when the smallest macro tiling takes less area than
+flops at 100 um\ :sup:`2` a bit. In the payload build this puts the three
+window memories and the decision memory into macros.
+
 Core ports
 ----------
 

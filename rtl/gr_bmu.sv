@@ -8,7 +8,6 @@ module gr_bmu
   input  logic                  swap_i,         // even interleaved position
   input  logic                  zero_word_i,    // first half of a job
   output gamma_t     [3:0][3:0] gamma_o,        // by [z][{y, w}]
-  output ext_val_t   [3:1]      apr_o,          // a-priori value by z
   output ext_val_t   [3:1]      intrinsic_o,    // systematic value by z
   output logic       [1:0]      old_dec_o
 );
@@ -18,6 +17,7 @@ module gr_bmu
   typedef logic signed [ParityWidth-1:0] parity_sum_t;
 
   ext_word_t         word;
+  ext_val_t    [3:1] apr;  // a-priori value by z
   soft_t             soft_a;
   soft_t             soft_b;
   soft_t             soft_y;
@@ -37,7 +37,7 @@ module gr_bmu
     if (zero_word_i) word = '0;
   end
 
-  assign apr_o = {word.v11, word.v10, word.v01};
+  assign apr = {word.v11, word.v10, word.v01};
   assign old_dec_o = word.dec;
 
   // SOFT VALUES OF THE HALF
@@ -62,7 +62,7 @@ module gr_bmu
 
   assign base[0] = '0;
   for (genvar z = 1; z < 4; z++) begin : g_base
-    assign base[z] = gamma_t'(apr_o[z]) + gamma_t'(intrinsic_o[z]);
+    assign base[z] = gamma_t'(apr[z]) + gamma_t'(intrinsic_o[z]);
   end
 
   for (genvar z = 0; z < 4; z++) begin : g_input
@@ -79,7 +79,7 @@ module gr_bmu
     int exact;
     for (int z = 0; z < 4; z++) begin
       for (int yw = 0; yw < 4; yw++) begin
-        exact = (z == 0) ? 0 : int'(apr_o[z]) + int'(intrinsic_o[z]);
+        exact = (z == 0) ? 0 : int'(apr[z]) + int'(intrinsic_o[z]);
         if (yw[1]) exact += int'(soft_y);
         if (yw[0]) exact += int'(soft_w);
         a_bmu_exact :

@@ -22,7 +22,7 @@ module gr_bwd_proc
   output logic                            dm_half_o,
   output logic        [PosWidth-1:0]      dm_pos_o,
   output metric_t     [         1:0][2:0] dm_diff_o,
-  // recursion step, for the traceback check
+  // recursion step, a cycle after its difference metrics, for the traceback check
   output logic                            step_valid_o,
   output logic                            step_first_o,
   output logic                            step_half_o,
@@ -37,6 +37,7 @@ module gr_bwd_proc
 
   localparam logic [2:0] TbState = code_tb_state(CFG);
 
+  logic                             log_map_q;
   logic                             valid_q;
   logic                             first_q;
   logic                             last_q;
@@ -50,14 +51,23 @@ module gr_bwd_proc
   logic                             final_valid_q;
   logic                             final_half_q;
   metric_vec_t [          1:0]      final_q;
+  logic                             step_valid_q;
+  logic                             step_first_q;
+  logic                             step_half_q;
+  logic        [ PosWidth-1:0]      step_pos_q;
+  metric_vec_t                      step_beta_q;
 
   // INPUT STAGE
 
+  // The algorithm is held for the whole half, so a local copy takes the port delay and the
+  // fanout to every correction table out of the recursion.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= 1'b0;
+      log_map_q <= 1'b0;
+      valid_q   <= 1'b0;
     end else begin
-      valid_q <= valid_i && !clear_i;
+      log_map_q <= log_map_i;
+      valid_q   <= valid_i && !clear_i;
     end
   end
 
@@ -89,7 +99,7 @@ module gr_bwd_proc
   ) u_acs (
     .metric_i (beta_q),
     .gamma_i  (gamma_q),
-    .log_map_i(log_map_i),
+    .log_map_i(log_map_q),
     .metric_o (acs_out),
     .diff_o   (acs_diff)
   );
@@ -108,17 +118,39 @@ module gr_bwd_proc
 
   // DIFFERENCE METRICS
 
-  assign dm_wr_o = valid_q;
+  assign dm_wr_o   = valid_q;
   assign dm_half_o = half_q;
-  assign dm_pos_o = pos_q;
+  assign dm_pos_o  = pos_q;
   assign dm_diff_o = {acs_diff[TbState], acs_diff[0]};
 
-  assign step_valid_o = valid_q;
-  assign step_first_o = first_q;
-  assign step_half_o = half_q;
-  assign step_pos_o = pos_q;
+  // TRACEBACK CHECK
+
+  // The step leaves a cycle late from its own registers, so that no port waits for the
+  // recursion. The starting vector stays in start_q that long, as sub-windows hold four
+  // couples at least.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+    end else begin
+      step_valid_q <= valid_q && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q) begin
+      step_first_q <= first_q;
+      step_half_q  <= half_q;
+      step_pos_q   <= pos_q;
+      step_beta_q  <= acs_out;
+    end
+  end
+
+  assign step_valid_o = step_valid_q;
+  assign step_first_o = step_first_q;
+  assign step_half_o  = step_half_q;
+  assign step_pos_o   = step_pos_q;
   assign step_start_o = start_q;
-  assign step_beta_o = acs_out;
+  assign step_beta_o  = step_beta_q;
 
   // SUB-WINDOW RESULT
 
@@ -147,6 +179,10 @@ module gr_bwd_proc
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  a_bwd_log_map_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> log_map_q == log_map_i)
+  else $error("algorithm changed inside a half");
+
   // Sub-windows hold at least four couples, so a starting vector is never needed twice in a
   // row and a result never meets the next start.
   a_bwd_first_not_last :

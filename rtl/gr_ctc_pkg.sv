@@ -69,6 +69,7 @@ package gr_ctc_pkg;
   localparam int unsigned SoftCountWidth = 15;  // up to 6 x 4096
   localparam int unsigned CrcWidth = 32;
   localparam int unsigned LutIndexWidth = 5;
+  localparam int unsigned LutValueWidth = 3;  // correction 0..6
   localparam int unsigned AxisDataWidth = 64;
   localparam int unsigned AxisSoftLanes = AxisDataWidth / SoftWidth;
   localparam int unsigned InMemRdLatency = 2;  // request to data, input memory
@@ -85,6 +86,7 @@ package gr_ctc_pkg;
   typedef logic signed [ExtWidth-1:0] ext_val_t;
   typedef logic signed [GammaWidth-1:0] gamma_t;
   typedef logic [MetricWidth-1:0] metric_t;
+  typedef logic [LutValueWidth-1:0] lut_value_t;
   typedef logic signed [BndWidth-1:0] bnd_t;
   typedef logic [HalfWidth-1:0] half_t;
   typedef logic [TagWidth-1:0] tag_t;
@@ -377,6 +379,18 @@ package gr_ctc_pkg;
       5'd13, 5'd14, 5'd15, 5'd16, 5'd17, 5'd18, 5'd19, 5'd20, 5'd21: return 3'd1;
       default: return 3'd0;
     endcase
+  endfunction
+
+  // Correction lut(|d|) of a modulo metric difference, zero once |d| reaches 32
+  function automatic lut_value_t max_star_corr(metric_t diff, logic enable);
+    logic                     negative;
+    logic [LutIndexWidth-1:0] index;
+    logic                     in_table;
+    negative = diff[MetricWidth-1];
+    index = negative ? LutIndexWidth'(-diff[LutIndexWidth-1:0]) : diff[LutIndexWidth-1:0];
+    in_table = negative ? (&diff[MetricWidth-1:LutIndexWidth]) && (|diff[LutIndexWidth-1:0])
+                        : ~|diff[MetricWidth-1:LutIndexWidth];
+    return (enable && in_table) ? max_star_lut(index) : '0;
   endfunction
 
 endpackage

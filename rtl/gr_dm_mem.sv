@@ -24,21 +24,26 @@ module gr_dm_mem
 
   // HALVES
 
-  // Each half stays below the macro threshold of the RAM wrapper, where a 256-word macro
-  // would hold 32 entries.
+  // Reads and writes follow those of the sub-window buffer two cycles later, so a half is never
+  // read and written in one cycle and each half is a single-port RAM.
   for (genvar half = 0; half < 2; half++) begin : g_half
-    gr_ram_2p #(
+    logic write;
+    logic read;
+
+    assign write = wr_i && wr_half_i == 1'(half);
+    assign read  = rd_i && rd_half_i == 1'(half);
+
+    gr_ram_1p #(
       .DEPTH(SubWinLen),
       .WIDTH(EntryWidth)
     ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (wr_i && wr_half_i == 1'(half)),
-      .waddr_i(wr_pos_i),
+      .req_i  (write || read),
+      .we_i   (write),
+      .addr_i (write ? wr_pos_i : rd_pos_i),
       .wdata_i(wr_diff_i),
       .wmask_i({EntryWidth{1'b1}}),
-      .re_i   (rd_i && rd_half_i == 1'(half)),
-      .raddr_i(rd_pos_i),
       .rdata_o(half_rdata[half])
     );
   end
@@ -83,10 +88,9 @@ module gr_dm_mem
   else
     $error("difference metrics of half %0d entry %0d overwritten before read", wr_half_i, wr_pos_i);
 
-  a_dm_no_collision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(wr_i && rd_i && wr_half_i == rd_half_i && wr_pos_i == rd_pos_i))
-  else $error("difference metrics read and written at one address in one cycle");
+  a_dm_one_access_per_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wr_i && rd_i && wr_half_i == rd_half_i))
+  else $error("difference metrics of half %0d read and written in one cycle", wr_half_i);
 `endif
 
 endmodule

@@ -36,23 +36,37 @@ module gr_fwd_proc
 
   localparam logic [2:0] TbState = code_tb_state(CFG);
 
+  logic                             log_map_q;
   logic                             valid_q;
+  logic                             first_q;
+  logic                             half_q;
   gamma_t      [          3:0][3:0] gamma_q;
   side_t                            side_q;
+  logic                             step_valid_q;
+  gamma_t      [          3:0][3:0] step_gamma_q;
+  side_t                            step_side_q;
+  metric_t     [          1:0][2:0] dm_diff;
+  lut_value_t  [          1:0][2:0] dm_corr;
+  metric_t     [          1:0][2:0] diff_q;
+  lut_value_t  [          1:0][2:0] corr_q;
+  logic                             corr_log_map_q;  // algorithm of corr_q
   metric_vec_t                      alpha_q;
   metric_vec_t                      alpha_next;
   metric_t     [          1:0]      tb_q;  // beta[k] of states 0 and t
-  metric_t     [          1:0][2:0] tb_diff;
   metric_vec_t                      tb_out;
   metric_t     [NumStates-1:0][2:0] unused_diff;
 
   // INPUT STAGE
 
+  // The algorithm is held for the whole half, so a local copy takes the port delay and the
+  // fanout to every correction table out of both loops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= 1'b0;
+      log_map_q <= 1'b0;
+      valid_q   <= 1'b0;
     end else begin
-      valid_q <= valid_i && !clear_i;
+      log_map_q <= log_map_i;
+      valid_q   <= valid_i && !clear_i;
     end
   end
 
@@ -67,12 +81,52 @@ module gr_fwd_proc
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) side_q <= side_i;
+    if (valid_i) begin
+      first_q <= first_i;
+      half_q  <= half_i;
+      side_q  <= side_i;
+    end
   end
 
   assign dm_rd_o   = valid_i;
   assign dm_half_o = half_i;
   assign dm_pos_o  = pos_i;
+
+  // RECURSION STAGE
+
+  // The difference metrics and their corrections are registered before the traceback, so
+  // that neither the memory read nor the correction table lies on a path to a port. Between
+  // couples they are forced to zero, because the memory output holds whatever it read last,
+  // or nothing defined after reset.
+  assign dm_diff   = valid_q ? dm_diff_i : '0;
+
+  always_comb begin
+    for (int unit = 0; unit < 2; unit++) begin
+      for (int k = 0; k < 3; k++) begin
+        dm_corr[unit][k] = max_star_corr(dm_diff[unit][k], log_map_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q   <= 1'b0;
+      step_gamma_q   <= '0;
+      diff_q         <= '0;
+      corr_q         <= '0;
+      corr_log_map_q <= 1'b0;
+    end else begin
+      step_valid_q   <= valid_q && !clear_i;
+      diff_q         <= dm_diff;
+      corr_q         <= dm_corr;
+      corr_log_map_q <= log_map_q;
+      if (valid_q) step_gamma_q <= gamma_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q) step_side_q <= side_q;
+  end
 
   // FORWARD RECURSION
 
@@ -81,8 +135,8 @@ module gr_fwd_proc
     .Backward(1'b0)
   ) u_acs (
     .metric_i (alpha_q),
-    .gamma_i  (gamma_q),
-    .log_map_i(log_map_i),
+    .gamma_i  (step_gamma_q),
+    .log_map_i(log_map_q),
     .metric_o (alpha_next),
     .diff_o   (unused_diff)
   );
@@ -92,45 +146,42 @@ module gr_fwd_proc
       alpha_q <= '0;
     end else if (alpha_load_i) begin
       alpha_q <= alpha_init_i;
-    end else if (valid_q) begin
+    end else if (step_valid_q) begin
       alpha_q <= alpha_next;
     end
   end
 
   // TRACEBACK
 
-  // The difference metrics are forced to zero between couples, because the memory output
-  // holds whatever it read last, or nothing defined after reset.
-  assign tb_diff = valid_q ? dm_diff_i : '0;
-
   gr_tb_pair #(
     .CFG(CFG)
   ) u_tb (
     .metric_i (tb_q),
-    .diff_i   (tb_diff),
-    .gamma_i  (gamma_q),
-    .log_map_i(log_map_i),
+    .diff_i   (diff_q),
+    .corr_i   (corr_q),
+    .gamma_i  (step_gamma_q),
+    .log_map_i(corr_log_map_q),
     .metric_o (tb_out),
     .sum_o    (sum_o)
   );
 
-  // A sub-window loads its starting beta when its first couple enters, so the traceback loop
-  // has no select at its input.
+  // A sub-window loads its starting beta one stage ahead of its first couple, so the
+  // traceback loop has no select at its input.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tb_q <= '0;
-    end else if (valid_i && first_i && !clear_i) begin
-      tb_q <= start_beta_i[half_i];
-    end else if (valid_q) begin
+    end else if (valid_q && first_q && !clear_i) begin
+      tb_q <= start_beta_i[half_q];
+    end else if (step_valid_q) begin
       tb_q <= {tb_out[TbState], tb_out[0]};
     end
   end
 
-  assign valid_o = valid_q;
+  assign valid_o = step_valid_q;
   assign alpha_o = alpha_q;
   assign beta_o  = tb_out;
-  assign gamma_o = gamma_q;
-  assign side_o  = side_q;
+  assign gamma_o = step_gamma_q;
+  assign side_o  = step_side_q;
 
   // ASSERTIONS
 
@@ -168,8 +219,14 @@ module gr_fwd_proc
   else $error("sub-window start flag at position %0d", pos_i);
 
   a_fwd_no_load_in_flight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alpha_load_i |-> !valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alpha_load_i |-> !valid_q && !step_valid_q)
   else $error("alpha loaded during a recursion step");
+
+  a_fwd_log_map_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q || step_valid_q |-> log_map_q == log_map_i)
+  else $error("algorithm changed inside a half");
 `endif
 
 endmodule

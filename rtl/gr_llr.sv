@@ -20,7 +20,6 @@ module gr_llr
   input  metric_vec_t                       beta_i,           // beta[k+1]
   input  metric_t     [           1:0][3:0] sum_i,            // m(z) of states 0 and t
   input  gamma_t      [           3:0][3:0] gamma_i,
-  input  ext_val_t    [           3:1]      apr_i,
   input  ext_val_t    [           3:1]      intrinsic_i,
   input  logic        [           1:0]      old_dec_i,        // couple orientation
   input  logic                              swap_i,
@@ -39,7 +38,7 @@ module gr_llr
   localparam int unsigned ExtrWidth = 18;  // apo and unscaled extrinsic
   localparam int unsigned ProductWidth = ExtrWidth + ScaleWidth + 1;
   localparam int unsigned SumWidth = ProductWidth - 4 + 1;
-  localparam int unsigned LutClamp = 22;
+  localparam int unsigned NearLimit = 2 ** LutIndexWidth - 1;
   localparam logic [15:0] Crc16Poly = 16'h1021;
   localparam logic [31:0] Crc32Poly = 32'h04C1_1DB7;
 
@@ -50,7 +49,7 @@ module gr_llr
   typedef logic signed [SumWidth-1:0] scaled_t;
 
   typedef struct packed {
-    ext_val_t [3:1] apr;
+    gamma_t [3:1]   base;       // apr(z) + in(z), the gamma of parity 00
     ext_val_t [3:1] intrinsic;
     logic [1:0]     old_dec;
     logic           swap;
@@ -64,16 +63,18 @@ module gr_llr
     info_t          info;
   } late_side_t;
 
-  // Exact max* of two integers, correction clamped at 22
+  // Exact max* of two integers. The table is zero from 22 on, so the correction needs only the
+  // low five bits of the distance and whether it reaches 32.
   function automatic llr_t max_star(llr_t x, llr_t y, logic enable);
     llr_t                     diff;
-    llr_t                     magnitude;
-    logic [LutIndexWidth-1:0] index;
-    diff = x - y;
-    magnitude = diff[LlrWidth-1] ? -diff : diff;
-    index = (magnitude >= llr_t'(LutClamp)) ? LutIndexWidth'(LutClamp)
-                                            : magnitude[LutIndexWidth-1:0];
-    return (diff[LlrWidth-1] ? y : x) + (enable ? llr_t'(max_star_lut(index)) : '0);
+    logic                     y_wins;
+    logic                     far;
+    logic [LutIndexWidth-1:0] near;
+    diff   = x - y;
+    y_wins = diff[LlrWidth-1];
+    far    = y_wins ? diff < -llr_t'(NearLimit) : diff > llr_t'(NearLimit);
+    near   = y_wins ? -diff[LutIndexWidth-1:0] : diff[LutIndexWidth-1:0];
+    return (y_wins ? y : x) + (enable && !far ? llr_t'(max_star_lut(near)) : '0);
   endfunction
 
   function automatic ext_val_t sat10(scaled_t value);
@@ -101,49 +102,54 @@ module gr_llr
   gamma_t      [3:0][3:0] gamma0_q;
   side_t                  side0_q;
 
+  // Data registers load every cycle and the valid bits qualify them, which saves a hold mux a
+  // bit.
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      alpha0_q <= alpha_i;
-      beta0_q <= beta_i;
-      sum0_q <= sum_i;
-      gamma0_q <= gamma_i;
-      side0_q <= '{
-          apr: apr_i,
-          intrinsic: intrinsic_i,
-          old_dec: old_dec_i,
-          swap: swap_i,
-          info: info_i
-      };
-    end
+    alpha0_q <= alpha_i;
+    beta0_q <= beta_i;
+    sum0_q <= sum_i;
+    gamma0_q <= gamma_i;
+    side0_q <= '{
+        base: {gamma_i[3][0], gamma_i[2][0], gamma_i[1][0]},
+        intrinsic: intrinsic_i,
+        old_dec: old_dec_i,
+        swap: swap_i,
+        info: info_i
+    };
   end
 
   // STAGE 1: NORMALIZED TERMS
 
-  // Alpha and the gamma + beta sums are normalized to state 0 modulo 2^14, which is exact
-  // inside the modulo bound, and only then widened.
+  // Alpha and beta are normalized to state 0 modulo 2^14 and the gamma + beta sums are formed
+  // from the normalized beta, which is exact inside the modulo bound. Only then are they
+  // widened.
+  norm_t [NumStates-1:0] alpha_norm;
+  norm_t [NumStates-1:0] beta_norm;
   llr_t [3:0][NumStates-1:0] term;
 
-  for (genvar s = 0; s < NumStates; s++) begin : g_term_state
-    norm_t alpha_norm;
-    assign alpha_norm = norm_t'(alpha0_q[s] - alpha0_q[0]);
+  assign alpha_norm[0] = '0;
+  assign beta_norm[0]  = '0;
+  for (genvar s = 1; s < NumStates; s++) begin : g_norm
+    assign alpha_norm[s] = norm_t'(alpha0_q[s] - alpha0_q[0]);
+    assign beta_norm[s]  = norm_t'(beta0_q[s] - beta0_q[0]);
+  end
 
+  for (genvar s = 0; s < NumStates; s++) begin : g_term_state
     for (genvar z = 0; z < 4; z++) begin : g_term_input
       localparam logic [2:0] Next = code_next(CFG, 3'(s), 2'(z));
       localparam logic [1:0] Parity = code_parity(CFG, 3'(s), 2'(z));
 
-      metric_t sum;
-      norm_t   sum_norm;
+      norm_t sum_norm;
 
       if (s == 0) begin : g_unit0
-        assign sum = sum0_q[0][z];
+        assign sum_norm = norm_t'(sum0_q[0][z] - beta0_q[0]);
       end else if (s == int'(TbState)) begin : g_unit1
-        assign sum = sum0_q[1][z];
+        assign sum_norm = norm_t'(sum0_q[1][z] - beta0_q[0]);
       end else begin : g_other
-        assign sum = beta0_q[Next] + metric_t'(gamma0_q[z][Parity]);
+        assign sum_norm = beta_norm[Next] + norm_t'(gamma0_q[z][Parity]);
       end
 
-      assign sum_norm   = norm_t'(sum - beta0_q[0]);
-      assign term[z][s] = llr_t'(alpha_norm) + llr_t'(sum_norm);
+      assign term[z][s] = llr_t'(alpha_norm[s]) + llr_t'(sum_norm);
     end
   end
 
@@ -152,10 +158,8 @@ module gr_llr
   side_t                      side1_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid0_q) begin
-      term1_q <= term;
-      side1_q <= side0_q;
-    end
+    term1_q <= term;
+    side1_q <= side0_q;
   end
 
   // STAGE 2: FIRST TREE LEVEL
@@ -177,10 +181,8 @@ module gr_llr
   side_t            side2_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid1_q) begin
-      pair2_q <= pair;
-      side2_q <= side1_q;
-    end
+    pair2_q <= pair;
+    side2_q <= side1_q;
   end
 
   // STAGE 3: SECOND TREE LEVEL
@@ -199,10 +201,8 @@ module gr_llr
   side_t            side3_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid2_q) begin
-      quarter3_q <= quarter;
-      side3_q    <= side2_q;
-    end
+    quarter3_q <= quarter;
+    side3_q    <= side2_q;
   end
 
   // STAGE 4: LAST TREE LEVEL
@@ -220,10 +220,8 @@ module gr_llr
   side_t       side4_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid3_q) begin
-      total4_q <= total;
-      side4_q  <= side3_q;
-    end
+    total4_q <= total;
+    side4_q  <= side3_q;
   end
 
   // STAGE 5: EXTRINSIC AND DECISION
@@ -231,22 +229,24 @@ module gr_llr
   extr_t [3:1] extrinsic;
   logic  [1:0] decision;
 
+  // The gamma of every term of z holds apr(z) + in(z), so the extrinsic is apo(z) less that
+  // base. The decision compares apo(z) against apo(0) = 0, and ties go to the smaller z, so a
+  // later candidate wins only when strictly larger.
   always_comb begin
-    extr_t apo;
-    logic  upper_low;  // z = 1 beats z = 0
-    logic  upper_high;  // z = 3 beats z = 2
-    llr_t  best_low;
-    llr_t  best_high;
+    extr_t [3:1] apo;
+    logic        upper_low;  // z = 1 beats z = 0
+    logic        upper_high;  // z = 3 beats z = 2
+    extr_t       best_low;
+    extr_t       best_high;
     for (int z = 1; z < 4; z++) begin
-      apo = extr_t'(total4_q[z]) - extr_t'(total4_q[0]);
-      extrinsic[z] = apo - extr_t'(side4_q.apr[z]) - extr_t'(side4_q.intrinsic[z]);
+      apo[z] = extr_t'(total4_q[z]) - extr_t'(total4_q[0]);
+      extrinsic[z] = apo[z] - extr_t'(side4_q.base[z]);
     end
 
-    // Ties go to the smaller z, so a later candidate wins only when strictly larger.
-    upper_low  = total4_q[1] > total4_q[0];
-    upper_high = total4_q[3] > total4_q[2];
-    best_low   = upper_low ? total4_q[1] : total4_q[0];
-    best_high  = upper_high ? total4_q[3] : total4_q[2];
+    upper_low  = apo[1] > extr_t'(0);
+    upper_high = apo[3] > apo[2];
+    best_low   = upper_low ? apo[1] : extr_t'(0);
+    best_high  = upper_high ? apo[3] : apo[2];
     if (best_high > best_low) decision = {1'b1, upper_high};
     else decision = {1'b0, upper_low};
   end
@@ -257,16 +257,14 @@ module gr_llr
   late_side_t       side5_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid4_q) begin
-      extrinsic5_q <= extrinsic;
-      decision5_q <= decision;
-      side5_q <= '{
-          intrinsic: side4_q.intrinsic,
-          old_dec: side4_q.old_dec,
-          swap: side4_q.swap,
-          info: side4_q.info
-      };
-    end
+    extrinsic5_q <= extrinsic;
+    decision5_q <= decision;
+    side5_q <= '{
+        intrinsic: side4_q.intrinsic,
+        old_dec: side4_q.old_dec,
+        swap: side4_q.swap,
+        info: side4_q.info
+    };
   end
 
   // STAGE 6: SCALING AND WORD
@@ -299,11 +297,9 @@ module gr_llr
   info_t           info6_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid5_q) begin
-      word6_q <= word;
-      dec6_q  <= dec_natural;
-      info6_q <= side5_q.info;
-    end
+    word6_q <= word;
+    dec6_q  <= dec_natural;
+    info6_q <= side5_q.info;
   end
 
   // PIPELINE VALIDS

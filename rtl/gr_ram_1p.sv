@@ -83,8 +83,14 @@ module gr_ram_1p #(
   endfunction
 
 `ifdef GR_SRAM_MACROS
+  // Arrays past the flow's limit must be macros. Smaller ones are macros too where the tiling
+  // takes less area than flops, which cost about 100 square microns a bit with their write
+  // enable and read mux.
   localparam int unsigned FlopMaxBits = 4096;
-  localparam bit UseMacros = DEPTH * WIDTH > FlopMaxBits;
+  localparam int unsigned FlopBitArea = 100;
+  localparam int unsigned ArrayBits = DEPTH * WIDTH;
+  localparam int unsigned MacroArea = tiling_area(best_macro());
+  localparam bit UseMacros = ArrayBits > FlopMaxBits || MacroArea < ArrayBits * FlopBitArea;
 `else
   localparam bit UseMacros = 1'b0;
 `endif

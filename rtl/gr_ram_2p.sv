@@ -54,10 +54,6 @@ module gr_ram_2p #(
   output logic [    WIDTH-1:0] rdata_o
 );
 
-  // Arrays above this size become SRAM macros, whose ports have no collision handling.
-  localparam int unsigned FlopMaxBits = 4096;
-  localparam bit MacroSized = DEPTH * WIDTH > FlopMaxBits;
-
   // MACRO CATALOGUE
 
   typedef struct packed {
@@ -94,6 +90,15 @@ module gr_ram_2p #(
     end
     return best;
   endfunction
+
+  // Arrays past the flow's limit must be macros. Smaller ones are macros too where the tiling
+  // takes less area than flops, which cost about 100 square microns a bit with their write
+  // enable and read mux. The macro ports have no collision handling.
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam int unsigned FlopBitArea = 100;
+  localparam int unsigned ArrayBits = DEPTH * WIDTH;
+  localparam int unsigned MacroArea = tiling_area(best_macro());
+  localparam bit MacroSized = ArrayBits > FlopMaxBits || MacroArea < ArrayBits * FlopBitArea;
 
 `ifdef GR_SRAM_MACROS
   localparam bit UseMacros = MacroSized;

@@ -60,7 +60,6 @@ module gr_siso_window
 
   typedef struct packed {
     bo_addr_t            addr;
-    ext_val_t [3:1]      apr;
     ext_val_t [3:1]      intrinsic;
     logic [1:0]          old_dec;
     logic                swap;
@@ -173,7 +172,6 @@ module gr_siso_window
   logic                           b1_half_q;
   logic       [PosWidth-1:0]      b1_pos_q;
   gamma_t     [         3:0][3:0] b1_gamma;
-  ext_val_t   [         3:1]      b1_unused_apr;
   ext_val_t   [         3:1]      b1_unused_intrinsic;
   logic       [         1:0]      b1_unused_dec;
 
@@ -185,15 +183,14 @@ module gr_siso_window
     end
   end
 
+  // The stage loads every cycle, because the backward pass takes it only with b1_valid_q.
   always_ff @(posedge clk_i) begin
-    if (bwd_pop) begin
-      b1_word_q   <= bwd_word;
-      b1_couple_q <= bwd_couple;
-      b1_first_q  <= bwd_first;
-      b1_last_q   <= bwd_last;
-      b1_half_q   <= bwd_half;
-      b1_pos_q    <= bwd_pos;
-    end
+    b1_word_q   <= bwd_word;
+    b1_couple_q <= bwd_couple;
+    b1_first_q  <= bwd_first;
+    b1_last_q   <= bwd_last;
+    b1_half_q   <= bwd_half;
+    b1_pos_q    <= bwd_pos;
   end
 
   gr_bmu u_bwd_bmu (
@@ -203,7 +200,6 @@ module gr_siso_window
     .swap_i       (cmd_i.interleaved && !b1_pos_q[0]),
     .zero_word_i  (cmd_i.first_half),
     .gamma_o      (b1_gamma),
-    .apr_o        (b1_unused_apr),
     .intrinsic_o  (b1_unused_intrinsic),
     .old_dec_o    (b1_unused_dec)
   );
@@ -365,7 +361,6 @@ module gr_siso_window
     .swap_i       (f2_swap),
     .zero_word_i  (cmd_i.first_half),
     .gamma_o      (f2_gamma),
-    .apr_o        (f2_side.apr),
     .intrinsic_o  (f2_side.intrinsic),
     .old_dec_o    (f2_side.old_dec)
   );
@@ -446,7 +441,6 @@ module gr_siso_window
     .beta_i         (f3_beta),
     .sum_i          (f3_sum),
     .gamma_i        (f3_gamma),
-    .apr_i          (f3_side.apr),
     .intrinsic_i    (f3_side.intrinsic),
     .old_dec_i      (f3_side.old_dec),
     .swap_i         (f3_side.swap),

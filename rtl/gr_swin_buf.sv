@@ -25,20 +25,25 @@ module gr_swin_buf
 
   // HALVES
 
-  // One RAM per half keeps each below the macro threshold of the wrapper.
+  // The sequencer never reads a half while it writes it, so each half is a single-port RAM.
   for (genvar half = 0; half < 2; half++) begin : g_half
-    gr_ram_2p #(
+    logic write;
+    logic read;
+
+    assign write = wr_i && wr_half_i == 1'(half);
+    assign read  = rd_i && rd_half_i == 1'(half);
+
+    gr_ram_1p #(
       .DEPTH(SubWinLen),
       .WIDTH(EntryWidth)
     ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (wr_i && wr_half_i == 1'(half)),
-      .waddr_i(wr_pos_i),
+      .req_i  (write || read),
+      .we_i   (write),
+      .addr_i (write ? wr_pos_i : rd_pos_i),
       .wdata_i(wr_entry_i),
       .wmask_i({EntryWidth{1'b1}}),
-      .re_i   (rd_i && rd_half_i == 1'(half)),
-      .raddr_i(rd_pos_i),
       .rdata_o(half_rdata[half])
     );
   end
@@ -100,10 +105,9 @@ module gr_swin_buf
       wr_i && !clear_i |-> (filled_q[wr_half_i] & below_wr) == '0)
   else $error("sub-window buffer half %0d written out of order at entry %0d", wr_half_i, wr_pos_i);
 
-  a_swin_no_collision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(wr_i && rd_i && wr_half_i == rd_half_i && wr_pos_i == rd_pos_i))
-  else $error("sub-window buffer read and written at one address in one cycle");
+  a_swin_one_access_per_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wr_i && rd_i && wr_half_i == rd_half_i))
+  else $error("sub-window buffer half %0d read and written in one cycle", wr_half_i);
 `endif
 
 endmodule

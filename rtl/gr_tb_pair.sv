@@ -6,6 +6,7 @@ module gr_tb_pair
 ) (
   input  metric_t     [1:0]      metric_i,   // beta[k] of state 0 and state t
   input  metric_t     [1:0][2:0] diff_i,     // {d2, d1, d0} of state 0 and state t
+  input  lut_value_t  [1:0][2:0] corr_i,     // lut(|d|) of those differences
   input  gamma_t      [3:0][3:0] gamma_i,    // gamma by [z][{y, w}]
   input  logic                   log_map_i,
   output metric_vec_t            metric_o,   // beta[k+1] by state
@@ -32,6 +33,7 @@ module gr_tb_pair
     gr_tb_unit u_tb (
       .metric_i (metric_i[unit]),
       .diff_i   (diff_i[unit]),
+      .corr_i   (corr_i[unit]),
       .gamma_i  (unit_gamma),
       .log_map_i(log_map_i),
       .metric_o (unit_metric[unit]),

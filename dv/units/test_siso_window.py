@@ -20,7 +20,7 @@ from gr_model.job import sub_window_lengths  # noqa: E402
 
 RTL_SOURCES = [
     "rtl/gr_ctc_pkg.sv",
-    "rtl/gr_ram_2p.sv",
+    "rtl/gr_ram_1p.sv",
     "rtl/gr_acs_r2x2.sv",
     "rtl/gr_acs_array.sv",
     "rtl/gr_tb_unit.sv",

@@ -20,6 +20,7 @@ module gr_tb_loop_top
   logic                   load_q;
   metric_t     [1:0]      init_q;
   metric_t     [1:0][2:0] diff_q;
+  lut_value_t  [1:0][2:0] corr_q;
   gamma_t      [3:0][3:0] gamma_q;
   logic                   log_map_q;
   metric_t     [1:0]      state_q;  // beta[k] of state 0 and state t
@@ -35,13 +36,19 @@ module gr_tb_loop_top
       load_q <= 1'b0;
       init_q <= '0;
       diff_q <= '0;
+      corr_q <= '0;
       gamma_q <= '0;
       log_map_q <= 1'b0;
     end else begin
       load_q <= load_i;
       init_q <= metric_i;
       diff_q <= diff_i;
-      gamma_q <= gamma_i;
+      for (int unit = 0; unit < 2; unit++) begin
+        for (int k = 0; k < 3; k++) begin
+          corr_q[unit][k] <= max_star_corr(diff_i[unit][k], log_map_i);
+        end
+      end
+      gamma_q   <= gamma_i;
       log_map_q <= log_map_i;
     end
   end
@@ -53,6 +60,7 @@ module gr_tb_loop_top
   ) u_pair (
     .metric_i (state_q),
     .diff_i   (diff_q),
+    .corr_i   (corr_q),
     .gamma_i  (gamma_q),
     .log_map_i(log_map_q),
     .metric_o (tb_metric),

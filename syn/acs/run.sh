@@ -5,7 +5,13 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${ACS_BUILD_DIR:-$root/build/acs}
 
 export ACS_LIB=${PDK_ROOT:?PDK_ROOT is not set}/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-export ACS_ABC_SCRIPT=${FLOW_HOME:?FLOW_HOME is not set}/scripts/abc_speed.script
+# ACS_MAPPING=area follows the flow with ABC_AREA=1 and no Kogge-Stone map.
+export ACS_MAPPING=${ACS_MAPPING:-speed}
+case $ACS_MAPPING in
+  speed) export ACS_ABC_SCRIPT=${FLOW_HOME:?FLOW_HOME is not set}/scripts/abc_speed.script ;;
+  area) export ACS_ABC_SCRIPT=${FLOW_HOME:?FLOW_HOME is not set}/scripts/abc_area.script ;;
+  *) echo "ERROR: ACS_MAPPING must be speed or area"; exit 2 ;;
+esac
 export ACS_PERIOD=15.6
 export ACS_BUDGET=14.6
 export ACS_ABC_DELAY=14600
@@ -72,7 +78,7 @@ done
 cells=$(awk '/ cells$/ { print $1; exit }' "$build/acs_array.stat")
 area=$(awk '/Chip area/ { print $NF; exit }' "$build/acs_array.stat")
 [ -n "$cells" ] && [ -n "$area" ] || { echo "ERROR: no area figure for acs_array"; exit 2; }
-echo "acs_array $cells cells, $area um2"
+echo "acs_array $cells cells, $area um2 ($ACS_MAPPING mapping)"
 
 if [ $status -ne 0 ]; then
   echo "FAIL: a loop misses ${ACS_BUDGET} ns or a path misses ${ACS_PERIOD} ns"

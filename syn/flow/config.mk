@@ -12,6 +12,17 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -D GR_SRAM_MACROS
 
+# Mapping for area. Adders take the default carry chain instead of the Kogge-Stone map, and
+# the recursion loops still close with margin (make timing-acs for the loops alone).
+export ABC_AREA ?= 1
+export SYNTH_OPERATIONS_ARGS ?= -booth
+
+# ABC picks its wire-load model from the area that it maps, so a flat window gets the largest
+# model and a buffer on nearly every net, which placement removes again. Modules above 1,000
+# NAND2 equivalents keep their boundaries and their own, smaller models.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
+
 # SRAM macros and corners
 export CORNERS = slow fast
 export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)

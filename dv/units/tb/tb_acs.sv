@@ -41,11 +41,23 @@ module tb_acs
     .diff_o   (fwd_diff_o)
   );
 
+  // The forward processor feeds the pair with the corrections of the stored differences.
+  lut_value_t [1:0][2:0] tb_corr;
+
+  always_comb begin
+    for (int unit = 0; unit < 2; unit++) begin
+      for (int k = 0; k < 3; k++) begin
+        tb_corr[unit][k] = max_star_corr(tb_diff_i[unit][k], log_map_i);
+      end
+    end
+  end
+
   gr_tb_pair #(
     .CFG(GR_CFG_PAYLOAD)
   ) u_tb (
     .metric_i (tb_metric_i),
     .diff_i   (tb_diff_i),
+    .corr_i   (tb_corr),
     .gamma_i  (gamma_i),
     .log_map_i(log_map_i),
     .metric_o (tb_metric_o),

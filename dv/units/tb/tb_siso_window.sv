@@ -99,9 +99,16 @@ module tb_siso_window
   assign ext_rd_req_o = ext_rd_req;
   assign ext_wr_req_o = ext_wr_req;
 
+  // The backward step leaves the recursion a cycle after its difference metrics.
+  logic [6*MetricWidth-1:0] bwd_diff_q;
+
+  always_ff @(posedge clk_i) begin
+    bwd_diff_q <= u_dut.dm_wr_diff;
+  end
+
   assign obs_bwd_valid_o = u_dut.step_valid;
   assign obs_bwd_beta_o = u_dut.step_beta;
-  assign obs_bwd_diff_o = u_dut.dm_wr_diff;
+  assign obs_bwd_diff_o = bwd_diff_q;
   assign obs_fwd_valid_o = u_dut.f3_valid;
   assign obs_alpha_o = u_dut.alpha;
   assign obs_tb_beta_o = u_dut.f3_beta;
