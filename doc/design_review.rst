@@ -57,14 +57,14 @@ that none exists yet.
      - high
      - ACS built for speed and timed alone before the window; a two-stage
        fallback fixed in advance.
-     - ``make timing-acs``: 8.51 ns alone. Whole-design timing is not closed yet (README, known issues)
+     - ``make timing-acs``: 8.51 ns alone. ``make pnr FLOW_TARGET=grt`` with ``TOP=gr_bwd_proc`` and ``TOP=gr_fwd_proc``: both loops close after global routing at the slow and fast corners, with the speed and with the area mapping (README). Whole-design timing is not closed yet (README, known issues)
    * - R7
      - The latency budget left out setup, the stop test and pipeline
        overheads: about 1,100 cycles at N = 48, I = 8.
      - high
      - Setup within 64 cycles, window starts by addition, 20 cycles of
        overhead a half, the stop test bounded by W_eff + 4 cycles.
-     - ``dv/top/test_top_w8.py`` latency_w8 (633 cycles)
+     - ``dv/top/test_top_w8.py`` latency_w8 (649 cycles), ``dv/top/test_gw_perf.py`` latency (585 cycles)
    * - R8
      - After an abort or reset, bursts shifted onto the wrong jobs for good.
      - high
@@ -77,14 +77,15 @@ that none exists yet.
      - high
      - The DMA closes the stream on a read error and the error travels with
        the job. Write and descriptor errors are reported.
-     - none yet: the gateway build is not built
+     - ``dv/top/test_gw_errors.py`` r9_read_error_mid_burst, write_errors, desc_read_error
    * - R10
      - Statuses of aborted and rejected jobs overtook an earlier job held in
        output, and software matched them to the wrong jobs.
      - medium
      - Tag and sequence number in every status. Dropped and rejected jobs
        travel as empty records and post in order.
-     - ``dv/top/test_top_control.py`` abort (output held, queue full) and status_backlog
+     - ``dv/top/test_top_control.py`` abort (output held, queue full) and status_backlog,
+       ``dv/top/test_gw_jobs.py`` status_order
    * - S1
      - A zero-beat or rejected job at the head compared its tag with the next
        job's waiting burst and discarded it.
@@ -98,7 +99,7 @@ that none exists yet.
      - high
      - The DMA reads a job's input only after setup has accepted the job and
        found K >= 1.
-     - none yet: the gateway build is not built
+     - ``dv/top/test_gw_control.py`` s2_rejected_descriptor
    * - S3
      - One missing burst made every later burst mismatch its head job, so
        every later job was lost until an abort.
@@ -119,7 +120,7 @@ that none exists yet.
      - high
      - CTRL.QUIESCE completes every outstanding AXI transaction before a
        reset, and the reset must also reset the attached AXI port.
-     - none yet: the gateway build is not built
+     - ``dv/top/test_gw_control.py`` s5_quiesce_before_reset
    * - S6
      - An all-zero burst decoded to all zeros, passed a zero-start CRC and
        was reported as good data.

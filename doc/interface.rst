@@ -166,7 +166,9 @@ offset  name            access  content
 ======  ==============  ======  ===============================================
 
 Gateway registers read as zero and ignore writes in the payload build.
-Counters saturate at all ones. IRQ_STATUS bits 1 to 3 are sticky and clear
+Counters saturate at all ones. CNT_JOBS and CNT_EARLY count statuses as
+they are posted in the status FIFO, so in the gateway build a job whose
+descriptor has POST clear is not counted. IRQ_STATUS bits 1 to 3 are sticky and clear
 when written with one. ``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE
 bitwise.
 

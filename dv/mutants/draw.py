@@ -26,6 +26,8 @@ FIRST_DRAW = 30
 SISO = "dv/units/test_siso_window.py::test_siso_window[8]"
 ACS = "dv/units/test_acs.py::test_acs"
 SETUP = "dv/units/test_job_setup.py::test_job_setup[w8]"
+DMA_WRITE = "dv/units/test_dma_wr.py::test_dma_wr"
+DMA_READ = "dv/top/test_gw_small.py::test_gw_small"
 UNIT_TESTS = {
     "gr_bmu": SISO,
     "gr_bwd_proc": SISO,
@@ -66,6 +68,13 @@ UNIT_TESTS = {
     "gr_enc_core": "dv/units/test_encoder.py::test_encoder",
     "gr_fifo": "dv/units/test_fifo.py::test_fifo",
     "gr_rr_arb": "dv/units/test_rr_arb.py::test_rr_arb",
+    "gr_dma_wr": DMA_WRITE,
+    "gr_dma_status": DMA_WRITE,
+    "gr_dma_wr_port": DMA_WRITE,
+    "gr_dma": DMA_READ,
+    "gr_dma_desc": DMA_READ,
+    "gr_dma_rd": DMA_READ,
+    "gr_dma_rd_port": DMA_READ,
 }
 
 # CLASSIFICATION RULE
@@ -582,9 +591,9 @@ def mutate(line, seed, folder):
     raise AssertionError(f"{line.file}:{line.number} has no applicable operator")
 
 
-def collect():
+def collect(units):
     pools = {"control": [], "datapath": []}
-    for unit in sorted(UNIT_TESTS):
+    for unit in sorted(units):
         for line in candidate_lines(ROOT / "rtl" / f"{unit}.sv"):
             if applicable(line):
                 pools[line.kind].append(line)
@@ -594,10 +603,17 @@ def collect():
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--add", type=int, default=0, help="append this many rows to the table")
+    parser.add_argument("--units", help="comma-separated units to draw from (default: all)")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     args = parser.parse_args()
 
-    pools = collect()
+    units = sorted(UNIT_TESTS)
+    if args.units:
+        units = [unit.strip() for unit in args.units.split(",") if unit.strip()]
+        unknown = [unit for unit in units if unit not in UNIT_TESTS]
+        if unknown:
+            parser.error(f"no test for {', '.join(unknown)}; units are named in UNIT_TESTS")
+    pools = collect(units)
     if args.list:
         for kind, pool in pools.items():
             for line in pool:

@@ -1,3 +1,4 @@
+from . import dma
 from .crc import (CRC_16, CRC_32, CRC_NONE, crc_append, crc_check, crc_fold, crc_register,
                   mul_mod, x_power_mod)
 from .decoder import DecodeResult, HalfRecord, IllegalJob, decode
