@@ -78,6 +78,9 @@ test_top_stream     framing (early and late TLAST, foreign tag, start of burst i
 test_top_control    registers and counters, abort in every stage, reset in
                     mid-burst with an APB access held over it, reset in
                     mid-decode, reuse of a tag after reset, status backlog
+test_top_abort      aborts one cycle apart, from late in one job's last half into
+                    the first half of the job behind it (one and eight windows),
+                    so one of them falls on each controller state in between
 test_top_loopback   data re-encoded by the block, passed through AWGN in NumPy and
                     decoded back, encoder backpressure
 test_top_perf       throughput and latency of the one-window build
@@ -129,7 +132,7 @@ saturated and all-punctured inputs            test_acs, test_depuncture,
 back-to-back jobs that switch length, mask    test_top_jobs, test_iter_ctrl,
 and algorithm                                 test_encoder
 abort and reset in mid-burst                  test_depuncture, test_siso_window,
-                                              test_top_control
+                                              test_top_control, test_top_abort
 ============================================  ======================================
 
 Formal proofs

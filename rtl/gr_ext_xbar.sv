@@ -206,7 +206,9 @@ module gr_ext_xbar
     end
   end
 
-  assign idle_o = wr_queue_busy == '0 && wr_push == '0 && !rd_flush;
+  // Idle follows flushing_q rather than flush_i. The controller starts nothing in the abort
+  // cycle, and a path from the abort would show the memory busy in the cycle a half starts.
+  assign idle_o = wr_queue_busy == '0 && wr_push == '0 && !flushing_q;
 
   // ASSERTIONS
 
@@ -332,7 +334,10 @@ module gr_ext_xbar
 
   a_idle_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      idle_o |-> wr_queue_busy == '0 && !rd_flush);
+      idle_o |-> wr_queue_busy == '0 && !flushing_q);
+
+  a_flush_not_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !idle_o);
 `endif
 
 endmodule

@@ -1,5 +1,4 @@
 import cocotb
-import pytest
 from cocotb.triggers import RisingEdge
 
 import gw_lib
@@ -767,8 +766,6 @@ def test_abort_mid_decode():
     run("abort_mid_decode")
 
 
-@pytest.mark.xfail(strict=True, reason="known issue: an abort at a random point can start a half "
-                   "while the extrinsic memory is busy (gr_iter_ctrl a_start_when_idle)")
 def test_abort_random():
     run("abort_random")
 
