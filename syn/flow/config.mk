@@ -38,3 +38,6 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
+
+# Setup and hold slack by corner after global routing (reports/.../corner_slack.rpt)
+export POST_GLOBAL_ROUTE_TCL ?= $(FLOW_DIR)/corner_slack.tcl
