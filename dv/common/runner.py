@@ -83,7 +83,9 @@ def run(
         )
 
     if COVERAGE:
-        label = f"{test_module}_{testcase}" if testcase else test_module
+        # A list of test cases would put brackets and spaces into the file name.
+        cases = "_".join(testcase) if isinstance(testcase, (list, tuple)) else testcase
+        label = f"{test_module}_{cases}" if cases else test_module
         plusargs = [*plusargs, f"+verilator+coverage+file+{build_dir / f'coverage_{label}.dat'}"]
     results = runner.test(
         test_module=test_module,
