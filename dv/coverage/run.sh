@@ -158,7 +158,7 @@ for name, text in sources.items():
     figures = [sum(count > 0 for count in keep), len(keep), sum(count > 0 for count in arms),
                len(arms)]
     totals = [total + figure for total, figure in zip(totals, figures)]
-    procedural = any(re.search(r"\b(always\w*|function)\b", line)
+    procedural = any(re.search(r"\b(always\w*|function)\b", line.split("//")[0])
                      for n, line in enumerate(text, 1) if n not in excluded[name])
     if not lines[name] and procedural:
         errors.append(f"rtl/{name} has logic but no coverage data, so no test simulated it")
