@@ -355,20 +355,19 @@ exclusion that no longer matches the RTL.
 ==============  ===========================================  ==========
 target          result                                       wall time
 ==============  ===========================================  ==========
-make formal     14 of 14 tasks PASS                          194 s
-make coverage   56 tests pass, lines 99.5 %, branches        243 s
-                98.3 %, 16 of 16 cover points hit
+make formal     14 of 14 tasks PASS                          140 s
+make coverage   84 tests pass, lines 99.3 %, branches        390 s
+                98.2 %, 16 of 16 cover points hit
 ==============  ===========================================  ==========
 
 Both ran on an 8-core machine that other jobs were using at the same time,
 so the times are pessimistic. The longest formal task is ``ext_mem
-writes`` (194 s), which sets the floor of ``make formal``. Tasks start
-longest first by the times of the previous run, and a first run without
-them took 275 s. A coverage run whose simulation models are already built
-takes about 130 s.
+writes``, which sets the floor of ``make formal``. Tasks start longest
+first by the times of the previous run.
 
-The gateway build does not exist yet, so its registers and DMA are not
-covered and no top-level test runs sixteen windows.
+Coverage counts both builds. The gateway registers and the DMA units are
+simulated by the gateway top-level tests at sixteen and at two windows and
+by the unit test of the DMA write side.
 
 Mutants
 -------

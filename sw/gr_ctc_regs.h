@@ -134,7 +134,8 @@
 /* GATEWAY DESCRIPTOR */
 
 #define GR_CTC_DESC_BYTES                 64u
-#define GR_CTC_DESC_INTERRUPT             0x00000001u
+#define GR_CTC_DESC_POST                  0x00000001u  /* status also posted in the FIFO */
+#define GR_CTC_DESC_LENGTH_MASK           0x0000FFFFu
 
 typedef struct {
   uint32_t ctx_n;      /* 0x00 */
@@ -142,9 +143,9 @@ typedef struct {
   uint32_t ctx_p23;    /* 0x08 */
   uint32_t ctx_mask;   /* 0x0C */
   uint32_t ctx_cfg;    /* 0x10 */
-  uint32_t ctx_mode;   /* 0x14, tag field ignored */
+  uint32_t ctx_mode;   /* 0x14, tag and re-encode fields ignored */
   uint64_t in_addr;    /* 0x18, 16-byte aligned */
-  uint64_t in_length;  /* 0x20, bytes */
+  uint64_t in_length;  /* 0x20, bytes, bits 15:0 */
   uint64_t out_addr;   /* 0x28, 16-byte aligned */
   uint64_t stat_addr;  /* 0x30, 16-byte aligned */
   uint64_t flags;      /* 0x38 */
