@@ -99,7 +99,7 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make area` | hierarchical synthesis of `TOP` (default `gr_siso_window`), cells, area, flops and RAM bits by unit |
 | `make pnr` | OpenROAD flow layout of `TOP`; `FLOW_TARGET=grt` stops after global routing and reports slack by corner |
 
-CI (`.ci/run`) runs `make lint elab test formal coverage mutants`, about 35
+CI (`.ci/run`) runs `make lint elab test formal coverage mutants`, about 25
 minutes on 8 cores.
 
 ## Measured results
