@@ -8,7 +8,7 @@ FLIST ?= rtl/payload.f
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-gateway elab elab-gateway test synth synth-timing area pnr accuracy coverage formal mutants format timing-acs
+.PHONY: lint lint-gateway elab elab-gateway test synth synth-timing area pnr pnr-slack accuracy coverage formal mutants format timing-acs
 
 # The payload build is linted and elaborated at each of these window counts.
 LINT_WINDOWS ?= 1 8
@@ -86,8 +86,18 @@ area:
 # FLOW_TARGET=grt stops the layout after global routing.
 FLOW_TARGET ?= finish
 
+# UNIT_CFG=gateway lays out a unit with the gateway build's configuration, in the flow
+# variant of that name.
+UNIT_CFG ?= payload
+PNR_VARIANT = $(if $(filter gateway,$(UNIT_CFG)),gateway,base)
+
 pnr:
-	syn/run_flow.sh $(FLOW_TARGET) $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
+	FLOW_VARIANT=$(PNR_VARIANT) syn/run_flow.sh $(FLOW_TARGET) $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
+
+# Slack by corner of a finished layout that was run without the final-report hook
+pnr-slack:
+	FLOW_VARIANT=$(PNR_VARIANT) RUN_SCRIPT=$(CURDIR)/syn/flow/final_slack.tcl \
+	  syn/run_flow.sh run $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
 
 # Hooks filled in later, each failing until its script exists
 ACCURACY_SCRIPT ?= dv/model/accuracy.py

@@ -2,7 +2,7 @@
 module gr_acs_array
   import gr_ctc_pkg::*;
 #(
-  parameter gr_ctc_cfg_t CFG      = GR_CFG_PAYLOAD,
+  parameter gr_ctc_cfg_t CFG      = GR_CFG_UNIT,
   parameter bit          Backward = 1'b1
 ) (
   input  metric_vec_t                      metric_i,   // beta[k+1] or alpha[k]

@@ -1,6 +1,6 @@
 // APB4 register file with context push, status pop, counters and interrupt.
 module gr_apb_regs #(
-  parameter  gr_ctc_pkg::gr_ctc_cfg_t CFG           = gr_ctc_pkg::GR_CFG_PAYLOAD,
+  parameter  gr_ctc_pkg::gr_ctc_cfg_t CFG           = gr_ctc_pkg::GR_CFG_UNIT,
   parameter  type                     ctx_t         = gr_ctc_pkg::ctx_t,
   parameter  type                     status_t      = gr_ctc_pkg::status_t,
   localparam int unsigned             CtxLevelWidth = $clog2(CFG.ctx_depth + 1)

@@ -2,7 +2,7 @@
 module gr_bnd_store
   import gr_ctc_pkg::*;
 #(
-  parameter  gr_ctc_cfg_t CFG           = GR_CFG_PAYLOAD,
+  parameter  gr_ctc_cfg_t CFG           = GR_CFG_UNIT,
   localparam int unsigned MaxSubWindows = (CFG.n_max / CFG.windows + SubWinLen - 1) / SubWinLen,
   localparam int unsigned SubWidth      = (MaxSubWindows > 1) ? $clog2(MaxSubWindows) : 1
 ) (

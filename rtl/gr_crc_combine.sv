@@ -2,7 +2,7 @@
 module gr_crc_combine
   import gr_ctc_pkg::*;
 #(
-  parameter  gr_ctc_cfg_t CFG     = GR_CFG_PAYLOAD,
+  parameter  gr_ctc_cfg_t CFG     = GR_CFG_UNIT,
   localparam int unsigned Windows = CFG.windows
 ) (
   input  logic                      clk_i,

@@ -42,6 +42,13 @@ package gr_ctc_pkg;
       status_depth: 16
   };
 
+  // Default of every unit below the two tops, which a unit-by-unit layout elaborates alone
+`ifdef GR_UNIT_GATEWAY
+  localparam gr_ctc_cfg_t GR_CFG_UNIT = GR_CFG_GATEWAY;
+`else
+  localparam gr_ctc_cfg_t GR_CFG_UNIT = GR_CFG_PAYLOAD;
+`endif
+
   // NAMED WIDTHS
 
   localparam int unsigned MaxWindows = 16;

@@ -1,6 +1,6 @@
 // Context queue in a RAM FIFO with the pending-tag bitmap and abort marking.
 module gr_ctx_queue #(
-  parameter  gr_ctc_pkg::gr_ctc_cfg_t CFG        = gr_ctc_pkg::GR_CFG_PAYLOAD,
+  parameter  gr_ctc_pkg::gr_ctc_cfg_t CFG        = gr_ctc_pkg::GR_CFG_UNIT,
   parameter  type                     ctx_t      = gr_ctc_pkg::ctx_t,
   localparam int unsigned             LevelWidth = $clog2(CFG.ctx_depth + 1)
 ) (

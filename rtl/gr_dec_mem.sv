@@ -2,7 +2,7 @@
 module gr_dec_mem
   import gr_ctc_pkg::*;
 #(
-  parameter  gr_ctc_cfg_t CFG          = GR_CFG_PAYLOAD,
+  parameter  gr_ctc_cfg_t CFG          = GR_CFG_UNIT,
   parameter  type         dec_rd_req_t = gr_ctc_pkg::dec_rd_req_t,
   parameter  type         dec_rd_rsp_t = gr_ctc_pkg::dec_rd_rsp_t,
   localparam int unsigned Windows      = CFG.windows,

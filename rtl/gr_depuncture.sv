@@ -1,6 +1,6 @@
 // Input loader: pairs soft input bursts with jobs and depunctures them into the input memory.
 module gr_depuncture #(
-  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG      = gr_ctc_pkg::GR_CFG_PAYLOAD,
+  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG      = gr_ctc_pkg::GR_CFG_UNIT,
   parameter type                     job_t    = gr_ctc_pkg::job_t,
   parameter type                     wr_req_t = gr_ctc_pkg::in_wr_req_t
 ) (

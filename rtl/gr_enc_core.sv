@@ -1,6 +1,6 @@
 // Codeword engine of the encoder: both constituent encoders, circulation, puncturing and packing.
 module gr_enc_core #(
-  parameter  gr_ctc_pkg::gr_ctc_cfg_t CFG          = gr_ctc_pkg::GR_CFG_PAYLOAD,
+  parameter  gr_ctc_pkg::gr_ctc_cfg_t CFG          = gr_ctc_pkg::GR_CFG_UNIT,
   localparam int unsigned             WordsPerHalf = 2 * CFG.n_max / gr_ctc_pkg::AxisDataWidth,
   localparam int unsigned             BufAddrWidth = $clog2(WordsPerHalf) + 1,
   localparam int unsigned             PatternWidth = gr_ctc_pkg::MaskWidth + 5,

@@ -1,6 +1,6 @@
 // Re-encoder of decoded jobs: ping-pong data buffer, per-job setup and the codeword engine.
 module gr_encoder #(
-  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG   = gr_ctc_pkg::GR_CFG_PAYLOAD,
+  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG   = gr_ctc_pkg::GR_CFG_UNIT,
   parameter type                     job_t = gr_ctc_pkg::job_t
 ) (
   input  logic                                               clk_i,

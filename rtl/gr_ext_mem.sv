@@ -2,7 +2,7 @@
 module gr_ext_mem
   import gr_ctc_pkg::*;
 #(
-  parameter  gr_ctc_cfg_t CFG            = GR_CFG_PAYLOAD,
+  parameter  gr_ctc_cfg_t CFG            = GR_CFG_UNIT,
   parameter  type         ext_rd_req_t   = gr_ctc_pkg::ext_rd_req_t,
   parameter  type         ext_rd_rsp_t   = gr_ctc_pkg::ext_rd_rsp_t,
   parameter  type         ext_wr_req_t   = gr_ctc_pkg::ext_wr_req_t,

@@ -2,7 +2,7 @@
 module gr_fwd_proc
   import gr_ctc_pkg::*;
 #(
-  parameter  gr_ctc_cfg_t CFG      = GR_CFG_PAYLOAD,
+  parameter  gr_ctc_cfg_t CFG      = GR_CFG_UNIT,
   parameter  type         side_t   = logic,
   localparam int unsigned PosWidth = $clog2(SubWinLen)
 ) (

@@ -1,6 +1,6 @@
 // Ping-pong input memory, one single-port RAM per buffer and window bank, two couples a word.
 module gr_input_mem #(
-  parameter  gr_ctc_pkg::gr_ctc_cfg_t CFG      = gr_ctc_pkg::GR_CFG_PAYLOAD,
+  parameter  gr_ctc_pkg::gr_ctc_cfg_t CFG      = gr_ctc_pkg::GR_CFG_UNIT,
   parameter  type                     wr_req_t = gr_ctc_pkg::in_wr_req_t,
   parameter  type                     rd_req_t = gr_ctc_pkg::in_rd_req_t,
   parameter  type                     rd_rsp_t = gr_ctc_pkg::in_rd_rsp_t,

@@ -2,7 +2,7 @@
 module gr_iter_ctrl
   import gr_ctc_pkg::*;
 #(
-  parameter  gr_ctc_cfg_t CFG       = GR_CFG_PAYLOAD,
+  parameter  gr_ctc_cfg_t CFG       = GR_CFG_UNIT,
   parameter  type         job_t     = gr_ctc_pkg::job_t,
   parameter  type         out_job_t = gr_ctc_pkg::out_job_t,
   parameter  type         win_cmd_t = gr_ctc_pkg::win_cmd_t,

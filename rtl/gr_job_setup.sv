@@ -2,7 +2,7 @@
 module gr_job_setup
   import gr_ctc_pkg::*;
 #(
-  parameter gr_ctc_cfg_t CFG = GR_CFG_PAYLOAD
+  parameter gr_ctc_cfg_t CFG = GR_CFG_UNIT
 ) (
   input  logic clk_i,
   input  logic rst_ni,

@@ -2,8 +2,8 @@
 module gr_llr
   import gr_ctc_pkg::*;
 #(
-  parameter gr_ctc_cfg_t CFG    = GR_CFG_PAYLOAD,
-  parameter type         info_t = logic            // carried from input to output unchanged
+  parameter gr_ctc_cfg_t CFG    = GR_CFG_UNIT,
+  parameter type         info_t = logic         // carried from input to output unchanged
 ) (
   input  logic                              clk_i,
   input  logic                              rst_ni,

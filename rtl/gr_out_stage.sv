@@ -1,6 +1,6 @@
 // Output stage: decision read in natural order, block CRC, decoded stream and job status.
 module gr_out_stage #(
-  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG          = gr_ctc_pkg::GR_CFG_PAYLOAD,
+  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG          = gr_ctc_pkg::GR_CFG_UNIT,
   parameter type                     job_t        = gr_ctc_pkg::job_t,
   parameter type                     out_job_t    = gr_ctc_pkg::out_job_t,
   parameter type                     dec_rd_req_t = gr_ctc_pkg::dec_rd_req_t,

@@ -2,7 +2,7 @@
 module gr_siso_window
   import gr_ctc_pkg::*;
 #(
-  parameter gr_ctc_cfg_t CFG          = GR_CFG_PAYLOAD,
+  parameter gr_ctc_cfg_t CFG          = GR_CFG_UNIT,
   parameter type         win_cmd_t    = gr_ctc_pkg::win_cmd_t,
   parameter type         win_rsp_t    = gr_ctc_pkg::win_rsp_t,
   parameter type         in_rd_req_t  = gr_ctc_pkg::in_rd_req_t,

@@ -2,7 +2,7 @@
 module gr_tb_pair
   import gr_ctc_pkg::*;
 #(
-  parameter gr_ctc_cfg_t CFG = GR_CFG_PAYLOAD
+  parameter gr_ctc_cfg_t CFG = GR_CFG_UNIT
 ) (
   input  metric_t     [1:0]      metric_i,   // beta[k] of state 0 and state t
   input  metric_t     [1:0][2:0] diff_i,     // {d2, d1, d0} of state 0 and state t

@@ -1,16 +1,21 @@
-FLOW_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+GR_FLOW_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS := $(sort $(basename $(notdir $(wildcard $(SRAM_DIR)/lef/RM_IHPSG13_*_bm_bist.lef))))
 
 export PLATFORM = ihp-sg13g2
 export DESIGN_NAME ?= gr_ctc_payload
 export VERILOG_FILES ?=
-export SDC_FILE = $(FLOW_DIR)/constraint.sdc
+export SDC_FILE = $(GR_FLOW_DIR)/constraint.sdc
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -D GR_SRAM_MACROS
+
+# The gateway variant elaborates a unit laid out alone with the gateway build's configuration.
+ifeq ($(FLOW_VARIANT),gateway)
+VERILOG_DEFINES += -D GR_UNIT_GATEWAY
+endif
 
 # Mapping for area. Adders take the default carry chain instead of the Kogge-Stone map, and
 # the recursion loops still close with margin (make timing-acs for the loops alone).
@@ -31,7 +36,8 @@ export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 export ADDITIONAL_TYP_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
-export PDN_TCL = $(FLOW_DIR)/pdn.tcl
+export PDN_TCL = $(GR_FLOW_DIR)/pdn.tcl
+export GR_FLOW_DIR
 
 # Floorplan, placement and timing repair
 export CORE_UTILIZATION ?= 40
@@ -39,5 +45,7 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
 
-# Setup and hold slack by corner after global routing (reports/.../corner_slack.rpt)
-export POST_GLOBAL_ROUTE_TCL ?= $(FLOW_DIR)/corner_slack.tcl
+# Setup and hold slack by corner after global routing and in the final report
+# (reports/.../corner_slack_grt.rpt and corner_slack_final.rpt)
+export POST_GLOBAL_ROUTE_TCL ?= $(GR_FLOW_DIR)/corner_slack.tcl
+export POST_FINAL_REPORT_TCL ?= $(GR_FLOW_DIR)/corner_slack_final.tcl

@@ -1,12 +1,16 @@
-# Worst slack by corner and check, with the global-route parasitics in memory
-set report [open $::env(REPORTS_DIR)/corner_slack.rpt w]
+# Worst slack by corner and check, with the parasitics of the step that sources it
+if {![info exists corner_slack_stage]} {
+  set corner_slack_stage grt
+}
+set stage $corner_slack_stage
+set report [open $::env(REPORTS_DIR)/corner_slack_${stage}.rpt w]
 foreach corner {slow fast} {
   foreach delay {max min} {
     set line [format "CORNER_SLACK %s %s %.3f" $corner $delay [sta::worst_slack -corner $corner -$delay]]
     puts $report $line
     puts $line
     report_checks -corner $corner -path_delay $delay -group_path_count 3 -fields {fanout} -digits 3 \
-      > $::env(REPORTS_DIR)/corner_paths_${corner}_${delay}.rpt
+      > $::env(REPORTS_DIR)/corner_paths_${stage}_${corner}_${delay}.rpt
   }
 }
 close $report
