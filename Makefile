@@ -8,7 +8,7 @@ FLIST ?= rtl/payload.f
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-gateway elab elab-gateway test synth synth-timing area pnr pnr-slack accuracy coverage formal mutants format timing-acs
+.PHONY: lint lint-gateway elab elab-gateway test synth synth-timing area pnr pnr-slack gate accuracy coverage formal mutants format timing-acs
 
 # The payload build is linted and elaborated at each of these window counts.
 LINT_WINDOWS ?= 1 8
@@ -98,6 +98,17 @@ pnr:
 pnr-slack:
 	FLOW_VARIANT=$(PNR_VARIANT) RUN_SCRIPT=$(CURDIR)/syn/flow/final_slack.tcl \
 	  syn/run_flow.sh run $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
+
+# Gate-level test in Icarus of TOP synthesized through its lint wrapper at GATE_WINDOWS windows
+GATE_TOP = $(patsubst gr_ctc_%,gr_lint_%,$(TOP))
+GATE_WINDOWS ?= 1
+GATE_VARIANT = gate_w$(GATE_WINDOWS)
+
+gate:
+	FLOW_VARIANT=$(GATE_VARIANT) VERILOG_TOP_PARAMS="Windows $(GATE_WINDOWS)" \
+	  syn/run_flow.sh synth $(GATE_TOP) $(FLIST) rtl/lint/$(GATE_TOP).sv
+	python3 dv/gate/run.py $(GATE_TOP) $(GATE_WINDOWS) \
+	  build/flow/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/$(GATE_VARIANT)/1_2_yosys.v
 
 # Hooks filled in later, each failing until its script exists
 ACCURACY_SCRIPT ?= dv/model/accuracy.py

@@ -41,6 +41,12 @@ export GR_FLOW_DIR
 
 # Floorplan, placement and timing repair
 export CORE_UTILIZATION ?= 40
+# The boundary store's two macros are wider than its square die at 40 %.
+ifeq ($(DESIGN_NAME),gr_bnd_store)
+export CORE_UTILIZATION = 20
+endif
+# Units laid out alone have far more ports than a block of their size, so pins sit one track apart.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100

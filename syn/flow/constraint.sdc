@@ -10,7 +10,10 @@ set io_max_delay [expr {0.3 * $clk_period}]
 set io_min_delay 0.4
 
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
-set_clock_uncertainty 0.25 [get_clocks $clk_name]
+# Setup takes jitter and a skew margin. Hold compares launch and capture on the same edge, where
+# jitter does not apply and the skew is in the propagated clock, so it keeps a small margin only.
+set_clock_uncertainty -setup 0.25 [get_clocks $clk_name]
+set_clock_uncertainty -hold 0.05 [get_clocks $clk_name]
 
 set non_clock_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max_delay -clock $clk_name $non_clock_inputs

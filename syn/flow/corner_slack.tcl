@@ -14,3 +14,21 @@ foreach corner {slow fast} {
   }
 }
 close $report
+
+# Signal nets with two or more terminals and no routed wire
+if {$stage eq "final"} {
+  set open_nets 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    set terminals [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {$terminals > 1 && [$net getWire] eq "NULL"} {
+      incr open_nets
+    }
+  }
+  set report [open $::env(REPORTS_DIR)/corner_slack_${stage}.rpt a]
+  puts $report "OPEN_NETS $open_nets"
+  puts "OPEN_NETS $open_nets"
+  close $report
+}
