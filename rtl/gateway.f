@@ -46,5 +46,6 @@ rtl/gr_dma_desc.sv
 rtl/gr_dma_rd.sv
 rtl/gr_dma_wr.sv
 rtl/gr_dma_status.sv
+rtl/gr_dma_slots.sv
 rtl/gr_dma.sv
 rtl/gr_ctc_gateway.sv

@@ -126,11 +126,22 @@ module gr_dma #(
   slot_t     rd_slot;
   slot_t     wr_slot;
   slot_t     status_slot;
-  dma_slot_t slots_q       [DmaSlots];
+  dma_slot_t rd_slot_entry;
+  dma_slot_t wr_slot_entry;
+  dma_slot_t status_slot_entry;
 
-  always_ff @(posedge clk_i) begin
-    if (slot_wr_valid) slots_q[slot_wr_index] <= slot_wr;
-  end
+  gr_dma_slots u_slots (
+    .clk_i         (clk_i),
+    .wr_valid_i    (slot_wr_valid),
+    .wr_index_i    (slot_wr_index),
+    .wr_slot_i     (slot_wr),
+    .input_index_i (rd_slot),
+    .input_slot_o  (rd_slot_entry),
+    .output_index_i(wr_slot),
+    .output_slot_o (wr_slot_entry),
+    .status_index_i(status_slot),
+    .status_slot_o (status_slot_entry)
+  );
 
   // READ PORT
 
@@ -221,7 +232,7 @@ module gr_dma #(
     .load_req_tag_i  (load_req_tag_i),
     .load_req_count_i(load_req_count_i),
     .slot_o          (rd_slot),
-    .slot_i          (slots_q[rd_slot]),
+    .slot_i          (rd_slot_entry),
     .alloc_valid_i   (slot_wr_valid),
     .alloc_slot_i    (slot_wr_index),
     .ar_valid_o      (rd_req_valid[InputId]),
@@ -307,7 +318,7 @@ module gr_dma #(
     .s_axis_tuser_i (s_axis_tuser_i),
     .s_axis_tlast_i (s_axis_tlast_i),
     .slot_o         (wr_slot),
-    .slot_i         (slots_q[wr_slot]),
+    .slot_i         (wr_slot_entry),
     .aw_valid_o     (wr_req_valid[OutputId]),
     .aw_ready_i     (wr_req_ready[OutputId]),
     .aw_req_o       (wr_req[OutputId]),
@@ -335,7 +346,7 @@ module gr_dma #(
     .done_valid_i  (done_valid),
     .done_error_i  (done_error),
     .slot_o        (status_slot),
-    .slot_i        (slots_q[status_slot]),
+    .slot_i        (status_slot_entry),
     .aw_valid_o    (wr_req_valid[StatusId]),
     .aw_ready_i    (wr_req_ready[StatusId]),
     .aw_req_o      (wr_req[StatusId]),
