@@ -128,7 +128,8 @@ without error. Reserved bits read as zero.
 ======  ==============  ======  ===============================================
 offset  name            access  content
 ======  ==============  ======  ===============================================
-0x000   ID              RO      0x47524354
+0x000   ID              RO      31:16 0x4752 ("GR"), 15:8 major version (1),
+                                7:0 minor version (0), value 0x47520100
 0x004   BUILD           RO      4:0 W, 8 encoder present, 9 DMA present,
                                 23:16 context queue depth, 31:24 status depth
 0x008   CTRL            WO      0 ABORT, 1 RING_ENABLE (gateway, reads back in

@@ -81,7 +81,7 @@ module gr_apb_regs #(
     RegDescError    = 12'h094
   } reg_addr_e;
 
-  localparam logic [ApbDataWidth-1:0] IdValue = 32'h4752_4354;
+  localparam logic [ApbDataWidth-1:0] IdValue = {16'h4752, VersionMajor, VersionMinor};
   localparam int unsigned IrqBits = 4;
   localparam int unsigned IrqStatusReady = 0;
   localparam int unsigned IrqPushRefused = 1;

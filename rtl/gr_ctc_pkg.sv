@@ -1,6 +1,11 @@
 // Shared configuration, types and constant functions of the Glenrock-CTC decoder.
 package gr_ctc_pkg;
 
+  // RELEASE
+
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd0;
+
   // BUILD CONFIGURATION
 
   typedef struct packed {

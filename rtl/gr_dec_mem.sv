@@ -29,69 +29,69 @@ module gr_dec_mem
   localparam int unsigned SlotWidth = $clog2(CouplesPerWord);
   localparam int unsigned IndexWidth = (Windows > 1) ? $clog2(Windows) : 1;
   localparam int unsigned Buffers = 2;
+  localparam int unsigned RamDepth = Buffers * (1 << WordAddrWidth);
+  localparam int unsigned RamAddrWidth = WordAddrWidth + 1;
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [RamAddrWidth-1:0] ram_addr_t;  // {half, word}
   typedef logic [WordBits-1:0] word_t;
   typedef logic [IndexWidth-1:0] index_t;
 
-  word_addr_t  rd_addr;
-  logic        rd_buf_q;
+  ram_addr_t   rd_addr;
   index_t      rd_bank_q;
-  word_t       rd_word   [Buffers][Windows];
+  word_t       rd_word   [Windows];
   dec_rd_rsp_t rsp_d;
   dec_rd_rsp_t rsp_q;
 
-  assign rd_addr = word_addr_t'(rd_req_i.offset >> SlotWidth);
+  assign rd_addr = {rd_req_i.buf_sel, word_addr_t'(rd_req_i.offset >> SlotWidth)};
 
   // BANKS
 
-  for (genvar buffer = 0; buffer < Buffers; buffer++) begin : g_buffer
-    for (genvar b = 0; b < Windows; b++) begin : g_bank
-      logic                  write;
-      logic                  read;
-      logic  [SlotWidth-1:0] slot;
-      word_t                 wdata;
-      word_t                 wmask;
+  // One RAM a bank, with the half as the top address bit
+  for (genvar b = 0; b < Windows; b++) begin : g_bank
+    logic                      read;
+    logic      [SlotWidth-1:0] slot;
+    ram_addr_t                 waddr;
+    word_t                     wdata;
+    word_t                     wmask;
 
-      // Couple i sits in bits 2i+1:2i with x1 in the lower bit, the reverse of the exchange word.
-      assign write = wr_en_i[b] && wr_buf_i == 1'(buffer);
-      assign slot  = wr_offset_i[b][SlotWidth-1:0];
-      assign wdata = {CouplesPerWord{wr_dec_i[b][0], wr_dec_i[b][1]}};
-      assign wmask = word_t'(2'b11) << {slot, 1'b0};
-      assign read  = rd_valid_i && rd_req_i.buf_sel == 1'(buffer) && rd_req_i.bank == bank_t'(b);
+    // Couple i sits in bits 2i+1:2i with x1 in the lower bit, the reverse of the exchange word.
+    assign slot  = wr_offset_i[b][SlotWidth-1:0];
+    assign waddr = {wr_buf_i, word_addr_t'(wr_offset_i[b] >> SlotWidth)};
+    assign wdata = {CouplesPerWord{wr_dec_i[b][0], wr_dec_i[b][1]}};
+    assign wmask = word_t'(2'b11) << {slot, 1'b0};
+    assign read  = rd_valid_i && rd_req_i.bank == bank_t'(b);
 
-      gr_ram_2p #(
-        .DEPTH(WordDepth),
-        .WIDTH(WordBits)
-      ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (write),
-        .waddr_i(word_addr_t'(wr_offset_i[b] >> SlotWidth)),
-        .wdata_i(wdata),
-        .wmask_i(wmask),
-        .re_i   (read),
-        .raddr_i(rd_addr),
-        .rdata_o(rd_word[buffer][b])
-      );
-    end
+    // No collision handling, as the decoder writes its own half and the reader a finished one.
+    gr_ram_2p #(
+      .DEPTH(RamDepth),
+      .WIDTH(WordBits)
+    ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (wr_en_i[b]),
+      .waddr_i(waddr),
+      .wdata_i(wdata),
+      .wmask_i(wmask),
+      .re_i   (read),
+      .raddr_i(rd_addr),
+      .rdata_o(rd_word[b])
+    );
   end
 
   // READ RETURN
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_buf_q  <= 1'b0;
       rd_bank_q <= '0;
     end else if (rd_valid_i) begin
-      rd_buf_q  <= rd_req_i.buf_sel;
       rd_bank_q <= index_t'(rd_req_i.bank);
     end
   end
 
   always_comb begin
     rsp_d = '0;
-    rsp_d.bits = rd_word[rd_buf_q][rd_bank_q];
+    rsp_d.bits = rd_word[rd_bank_q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -30,12 +30,20 @@
 #define GR_CTC_RING_TAIL      0x090u
 #define GR_CTC_DESC_ERROR     0x094u
 
-#define GR_CTC_ID_VALUE       0x47524354u
+#define GR_CTC_ID_VALUE       0x47520100u
 
 /* FIELDS */
 
 #define GR_CTC_FIELD(value, shift, mask) (((uint32_t)(value) << (shift)) & (mask))
 #define GR_CTC_GET(word, shift, mask)    (((uint32_t)(word) & (mask)) >> (shift))
+
+#define GR_CTC_ID_TAG_SHIFT               16u
+#define GR_CTC_ID_TAG_MASK                0xFFFF0000u
+#define GR_CTC_ID_TAG                     0x4752u
+#define GR_CTC_ID_MAJOR_SHIFT             8u
+#define GR_CTC_ID_MAJOR_MASK              0x0000FF00u
+#define GR_CTC_ID_MINOR_SHIFT             0u
+#define GR_CTC_ID_MINOR_MASK              0x000000FFu
 
 #define GR_CTC_BUILD_WINDOWS_SHIFT        0u
 #define GR_CTC_BUILD_WINDOWS_MASK         0x0000001Fu

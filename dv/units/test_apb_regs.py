@@ -164,7 +164,7 @@ async def start(dut):
 async def register_map(dut):
     """ID, BUILD, context registers with reserved bits, read-only writes, unmapped offsets and bad strobes."""
     bench = await start(dut)
-    assert await bench.read(ID) == 0x47524354
+    assert await bench.read(ID) == 0x47520100
     assert await bench.read(BUILD) == 8 | 1 << 8 | QUEUE_DEPTH << 16 | STATUS_DEPTH << 24
 
     for addr, mask in CONTEXT_MASKS.items():
@@ -177,7 +177,7 @@ async def register_map(dut):
     await bench.write(ID, 0)
     await bench.write(BUILD, 0)
     await bench.write(STATE, 0xFFFFFFFF)
-    assert await bench.read(ID) == 0x47524354
+    assert await bench.read(ID) == 0x47520100
     assert await bench.read(CTRL) == 0
     assert await bench.read(CTX_PUSH) == 0
     assert int(dut.ctx_valid_o.value) == 0, "read of CTX_PUSH pushed a context"
