@@ -8,7 +8,7 @@ FLIST ?= rtl/payload.f
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-gateway elab elab-gateway test synth synth-timing area pnr pnr-slack gate accuracy coverage formal mutants format timing-acs
+.PHONY: lint lint-gateway elab elab-gateway test synth synth-timing area pnr pnr-units pnr-report pnr-slack gate accuracy coverage formal mutants format timing-acs
 
 # The payload build is linted and elaborated at each of these window counts.
 LINT_WINDOWS ?= 1 8
@@ -93,6 +93,26 @@ PNR_VARIANT = $(if $(filter gateway,$(UNIT_CFG)),gateway,base)
 
 pnr:
 	FLOW_VARIANT=$(PNR_VARIANT) syn/run_flow.sh $(FLOW_TARGET) $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
+
+# Layout unit by unit. The window, the exchange memory at 16 windows and the DMA are past
+# 40,000 cells, so they are laid out as the units below (README, Layout).
+PNR_UNITS ?= gr_siso_ctrl gr_bnd_store gr_bwd_proc gr_fwd_proc gr_llr gr_ilv_agen gr_iter_ctrl \
+  gr_crc_combine gr_ext_mem gr_apb_regs gr_ctx_queue gr_job_setup gr_depuncture gr_input_mem \
+  gr_out_stage gr_encoder
+PNR_GATEWAY_UNITS ?= gr_apb_regs gr_job_setup gr_depuncture gr_input_mem gr_iter_ctrl \
+  gr_crc_combine gr_dec_mem gr_out_stage gr_dma_desc gr_dma_rd gr_dma_wr gr_dma_status \
+  gr_dma_slots gr_dma_rd_port gr_dma_wr_port
+
+# A unit whose layout stops goes on to the next one and fails the report for want of its reports.
+pnr-units:
+	for unit in $(PNR_UNITS); do $(MAKE) pnr TOP=$$unit || true; done
+	for unit in $(PNR_GATEWAY_UNITS); do \
+	  $(MAKE) pnr TOP=$$unit UNIT_CFG=gateway FLIST=rtl/gateway.f || true; \
+	done
+	$(MAKE) pnr-report
+
+pnr-report:
+	python3 syn/pnr_report.py $(PNR_UNITS) $(addsuffix :gateway,$(PNR_GATEWAY_UNITS))
 
 # Slack by corner of a finished layout that was run without the final-report hook
 pnr-slack:
