@@ -1,14 +1,10 @@
-import os
 import random
-import sys
 from dataclasses import dataclass, field
-from pathlib import Path
 
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, Lock, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, RisingEdge
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiWSink
 from cocotbext.axi.memory import Memory
@@ -16,8 +12,8 @@ from cocotbext.axi.memory import Memory
 import tb_lib
 from tb_lib import (CLOCK_HZ, CNT_DISCARDED, CNT_EARLY, CNT_JOBS, CNT_REFUSED, CTRL, CTX_CFG,
                     CTX_MASK, CTX_MODE, CTX_N, CTX_P01, CTX_P23, CTX_PUSH, ID, ID_VALUE,
-                    IRQ_ENABLE, IRQ_STATUS, IRQ_STATUS_READY, PERIOD_PS, RATE_HALF_MASK, STAT_POP,
-                    STATE, ApbPort, ObsMonitor, cycles_now, describe_ctx, describe_status, model)
+                    IRQ_ENABLE, IRQ_STATUS, IRQ_STATUS_READY, RATE_HALF_MASK, STAT_POP, STATE,
+                    cycles_now, describe_ctx, describe_status, model)
 
 dma = model.dma
 
@@ -553,7 +549,7 @@ class GwJob:
 
 # TESTBENCH
 
-class GwTb:
+class GwTb(tb_lib.TopTb):
     """The gateway top with its memory, APB driver, status poller and observation monitor.
 
     Typical use::
@@ -565,118 +561,51 @@ class GwTb:
         await tb.run_jobs(jobs)                # descriptors in, wait for every status
         tb.check()                             # model against memory, FIFO, reads, obs
 
-    Jobs are numbered in ring order from the last reset; seq and the slot tag follow that
-    order. Software's view of RING_ENABLE is kept in ring_enable, because every CTRL write
-    sets RING_ENABLE to bit 1 of the written value.
+    The window count defaults to the build's, so the tests run on a build of any size. Jobs
+    are numbered in ring order from the last reset; seq and the slot tag follow that order.
+    Software's view of RING_ENABLE is kept in ring_enable, because every CTRL write sets
+    RING_ENABLE to bit 1 of the written value.
     """
 
-    def __init__(self, dut, seed, windows=16, watchdog_cycles=300_000):
-        self.dut = dut
-        self.seed = seed
-        self.rng = random.Random(seed)
-        self.np_rng = np.random.default_rng(seed)
-        self.windows = windows
-        self.build = model.Build(windows=windows, has_encoder=False, has_dma=True)
-        self.log = dut._log
+    QUIET_OUTPUTS = ("apb_pready", "irq_o", "axi_awvalid", "axi_wvalid", "axi_arvalid",
+                     "axi_rready", "axi_bready")
+    POLL_INTERVAL = 64
 
-        dut.rst_ni.value = 0
-        cocotb.start_soon(Clock(dut.clk_i, PERIOD_PS, period_high=PERIOD_PS // 2,
-                                unit="ps").start())
-        self.apb = ApbPort(dut, seed)
+    def __init__(self, dut, seed, windows=None, watchdog_cycles=300_000):
+        super().__init__(dut, seed, windows or len(dut.obs_wr_valid), watchdog_cycles)
+        self.build = model.Build(windows=self.windows, has_encoder=False, has_dma=True)
         self.mem = AxiMemory(dut, dut.clk_i, dut.rst_ni, seed=seed)
-        self.obs = ObsMonitor(dut, windows)
         self.layout = Layout(random.Random(seed + 7))
 
         self.ring = None               # dma.Ring as software keeps it
         self.ring_enable = False
-        self.jobs = []                 # descriptors submitted since the last reset, ring order
-        self.fifo = []                 # words popped from the status FIFO
-        self.seq = 0
         self.since = self.mem.mark()   # log positions of the current scoreboard section
-        self.polling = False
-        self.poller = None
-        self.pop_lock = Lock()
-        self.fifo_event = Event()
-        self.watchdog_cycles = watchdog_cycles
-        cocotb.start_soon(self._watchdog(watchdog_cycles))
 
     # infrastructure
 
-    async def _watchdog(self, cycles):
-        await Timer(cycles * PERIOD_PS, "ps")
-        raise AssertionError(
-            f"watchdog: test not finished after {cycles} cycles (seed {self.seed}); "
-            f"{self.status_writes()} of {len(self.jobs)} status writes answered, "
-            f"{len(self.fifo)} FIFO words popped, memory owed {self.mem.owed()}")
+    def progress(self):
+        return (f"{self.status_writes()} of {len(self.jobs)} status writes answered, "
+                f"{len(self.statuses)} FIFO words popped, memory owed {self.mem.owed()}")
 
-    async def cycles(self, count):
-        """Wait about count cycles and return at a rising edge."""
-        if count > 1:
-            await Timer((count - 1) * PERIOD_PS + PERIOD_PS // 2, "ps")
-        await RisingEdge(self.dut.clk_i)
-
-    def outputs_idle(self):
-        """Levels of every output that must be low in reset."""
-        names = ("apb_pready", "irq_o", "axi_awvalid", "axi_wvalid", "axi_arvalid",
-                 "axi_rready", "axi_bready")
-        return {name: int(getattr(self.dut, name).value) for name in names}
-
-    def check_quiet(self, when):
-        high = [name for name, value in self.outputs_idle().items() if value]
-        assert not high, f"{', '.join(high)} high {when}"
-
-    async def reset(self, cycles=5, on_release=None):
-        """Reset the block and the memory's port together; outputs are checked low throughout.
-
-        on_release is awaited between the first and the second edge after rst_ni rises, so
-        whatever it starts is offered in the first cycle after reset. The scoreboard starts
-        over: jobs, FIFO words and sequence numbers.
-        """
-        await self.stop_polling()
-        dut = self.dut
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 0
-        self.apb.in_reset = True
-        for _ in range(cycles):
-            await RisingEdge(dut.clk_i)
-            self.check_quiet("in reset")
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        await RisingEdge(dut.clk_i)
-        self.check_quiet("at the first edge after the release")
-        if on_release is not None:
-            await FallingEdge(dut.clk_i)
-            await on_release()
-        await RisingEdge(dut.clk_i)
-        self.check_quiet("at the second edge after the release")
-        self.apb.reset_end = cycles_now()
-        self.apb.in_reset = False
+    def restart(self):
         self.ring = None
         self.ring_enable = False
-        self.jobs = []
-        self.fifo = []
-        self.seq = 0
-        self.obs.clear()
         self.since = self.mem.mark()
+
+    @property
+    def build_word(self):
+        """BUILD of the gateway: W, DMA present, queue and status FIFO depths."""
+        return self.windows | (1 << 9) | (64 << 16) | (16 << 24)
 
     async def start(self, poll=True):
         """Reset, check ID and BUILD, and start polling the status FIFO."""
-        await self.reset()
-        identity = await self.read(ID)
-        assert identity == ID_VALUE, f"ID reads {identity:#x}"
+        await super().start(poll=False)
         build = await self.read(BUILD)
-        expected = self.windows | (1 << 9) | (64 << 16) | (16 << 24)
-        assert build == expected, f"BUILD {build:#x}, expected {expected:#x}"
+        assert build == self.build_word, f"BUILD {build:#x}, expected {self.build_word:#x}"
         if poll:
             self.start_polling()
 
     # registers
-
-    async def write(self, addr, data, strb=0xF, expect_error=False):
-        return await self.apb.write(addr, data, strb, expect_error)
-
-    async def read(self, addr, expect_error=False):
-        return await self.apb.read(addr, expect_error)
 
     async def state(self):
         """STATE as a dict, ring_enabled and dma_idle included."""
@@ -699,15 +628,6 @@ class GwTb:
     async def wait_dma_idle(self, limit=20_000):
         """Poll STATE until DMA_IDLE reads one."""
         return await self.wait_state(lambda fields: fields["dma_idle"], limit, "DMA idle")
-
-    async def wait_state(self, predicate, limit=20_000, what="state"):
-        start = cycles_now()
-        while True:
-            fields = await self.state()
-            if predicate(fields):
-                return fields
-            assert cycles_now() - start <= limit, f"{what} not reached in {limit} cycles: {fields}"
-            await self.cycles(3)
 
     # ring
 
@@ -775,9 +695,9 @@ class GwTb:
     def make_job(self, ctx, burst="noisy", length=None, post=True, sigma=None, note=""):
         """A job with input bytes of the kind asked for, placed in memory with its buffers.
 
-        burst: "noisy" (noisy codeword), "random", "zero", "saturated", an array of values, or
-        None (no input bytes). length is the descriptor's input length in bytes (default K);
-        bytes past K up to length are random and must never be read. post sets POST.
+        burst: a kind of soft_values, an array of values, or None (no input bytes). length is
+        the descriptor's input length in bytes (default K); bytes past K up to length are random
+        and must never be read. post sets POST.
         """
         ctx = dict(ctx)
         ctx.setdefault("tag", 0)
@@ -788,18 +708,8 @@ class GwTb:
             values = burst.astype(np.int8)
         elif burst is None or count == 0:
             values = np.zeros(0, dtype=np.int8)
-        elif burst == "random":
-            values = tb_lib.random_soft(self.np_rng, count)
-        elif burst == "zero":
-            values = np.zeros(count, dtype=np.int8)
         else:
-            bits = tb_lib.data_bits(self.np_rng, ctx["n"], ctx.get("crc_mode", 0))
-            sent = tb_lib.sent_codeword(model.job.full_context(ctx), bits)
-            if burst == "saturated":
-                values = tb_lib.saturated_soft(sent)
-            else:
-                sigma = sigma if sigma is not None else self.rng.uniform(0.6, 1.0)
-                values = tb_lib.noisy_soft(self.np_rng, sent, sigma)
+            values = self.soft_values(ctx, count, burst, sigma)
         stored = np.zeros(max(length, 0), dtype=np.int8)
         used = min(length, values.size)
         stored[:used] = values[:used]
@@ -857,7 +767,7 @@ class GwTb:
         await self.wait_status_writes(len(self.jobs))
         posted = sum(1 for job in self.jobs if job.desc.post)
         start = cycles_now()
-        while len(self.fifo) < posted and cycles_now() - start < limit:
+        while len(self.statuses) < posted and cycles_now() - start < limit:
             await self.cycles(32)
             await self.pop_statuses()
         await self.cycles(extra)
@@ -866,40 +776,9 @@ class GwTb:
     def forget(self):
         """Start a new scoreboard section; every job so far must have been checked."""
         self.jobs = []
-        self.fifo = []
+        self.statuses = []
         self.obs.clear()
         self.since = self.mem.mark()
-
-    # status FIFO
-
-    def start_polling(self, interval=64):
-        self.polling = True
-        if self.poller is None:
-            self.poller = cocotb.start_soon(self._poll(interval))
-
-    async def stop_polling(self):
-        self.polling = False
-        async with self.pop_lock:
-            pass
-
-    async def _poll(self, interval):
-        while True:
-            await self.cycles(interval)
-            async with self.pop_lock:
-                if self.polling:
-                    await self._pop()
-
-    async def pop_statuses(self):
-        async with self.pop_lock:
-            return await self._pop()
-
-    async def _pop(self):
-        level = (await self.read(STATE) >> 8) & 0x1F
-        for _ in range(level):
-            self.fifo.append(await self.read(STAT_POP))
-        if level:
-            self.fifo_event.set()
-        return level
 
     # expectations
 
@@ -946,25 +825,11 @@ class GwTb:
         """
         if any(job.expect is None for job in self.jobs):
             self.fill()
-        errors = GwScoreboard(self).run(exchange, reads)
-        if errors:
-            message = "\n".join(errors[:12])
-            more = f"\n... {len(errors) - 12} more" if len(errors) > 12 else ""
-            raise AssertionError(f"seed {self.seed}: {len(errors)} mismatches\n{message}{more}")
-        violations = self.apb.wait_violations
-        assert not violations, f"APB access with wait states: {violations[0]}"
-
-    def record(self, name, values):
-        """Append a measurement to the measurements file of the build folder."""
-        tb_lib.Tb.record(self, name, values)
+        self.raise_errors(GwScoreboard(self).run(exchange, reads))
 
 
-class GwScoreboard:
+class GwScoreboard(tb_lib.Scoreboard):
     """Memory, FIFO, reads and exchange words of a section against the model."""
-
-    def __init__(self, tb):
-        self.tb = tb
-        self.errors = []
 
     def job_text(self, job):
         return (f"job seq {job.seq} (entry {job.index}, {describe_ctx(job.ctx)}"
@@ -973,20 +838,20 @@ class GwScoreboard:
     def run(self, exchange=True, reads=True):
         tb = self.tb
         self.errors += [f"AXI: {text}" for text in tb.mem.errors]
-        self.check_statuses()
-        self.check_fifo()
+        self.check_status_beats()
+        posted = [job for job in tb.jobs if job.expect.fifo is not None]
+        self.check_statuses(posted, tb.statuses, [job.expect.fifo for job in posted])
         self.check_writes()
         if reads:
             self.check_reads()
         if exchange:
-            tb_lib.Scoreboard.check_exchange(self, [job for job in tb.jobs
-                                                    if job.expect.decoded], tb.obs.events)
+            self.check_exchange([job for job in tb.jobs if job.expect.decoded], tb.obs.events)
         tb.log.info("checked %d jobs, %d FIFO words, %d W beats, %d R beats, %d exchange writes",
-                    len(tb.jobs), len(tb.fifo), len(tb.mem.w_log) - tb.since["w"],
+                    len(tb.jobs), len(tb.statuses), len(tb.mem.w_log) - tb.since["w"],
                     len(tb.mem.r_log) - tb.since["r"], len(tb.obs.events))
         return self.errors
 
-    def check_statuses(self):
+    def check_status_beats(self):
         written = self.tb.mem.written_bytes(self.tb.since)
         for job in self.tb.jobs:
             expect = job.expect
@@ -1006,19 +871,6 @@ class GwScoreboard:
                 self.errors.append(f"status in memory {describe_status(word)} "
                                    f"(bytes {data.hex()}, AWID {sorted(ids)}), expected "
                                    f"{describe_status(expect.status)} for {self.job_text(job)}")
-
-    def check_fifo(self):
-        expected = [(job, job.expect.fifo) for job in self.tb.jobs if job.expect.fifo is not None]
-        got = self.tb.fifo
-        for index, (job, word) in enumerate(expected):
-            if index >= len(got):
-                self.errors.append(f"FIFO word missing for {self.job_text(job)}")
-                return
-            if got[index] != word:
-                self.errors.append(f"FIFO word {index}: got {describe_status(got[index])}, "
-                                   f"expected {describe_status(word)} for {self.job_text(job)}")
-        for extra in got[len(expected):]:
-            self.errors.append(f"unexpected FIFO word {describe_status(extra)}")
 
     def check_writes(self):
         tb = self.tb
@@ -1141,12 +993,6 @@ class GwScoreboard:
 # RUNNER
 
 def run_gw(test_module, testcase, windows=16, seed=1):
-    """Build the gateway wrapper for a window count (once) and run one cocotb test on it."""
-    sys.path.insert(0, str(tb_lib.ROOT / "dv"))
-    from common.runner import run
-
-    build_dir = Path(os.environ.get("GR_BUILD_DIR", tb_lib.ROOT / "build")) / "top" / \
-        f"gw{windows}"
-    return run(str(build_dir), "tb_gateway", test_module, sources=["dv/top/tb/tb_gateway.sv"],
-               flist="rtl/gateway.f", parameters={"Windows": windows}, seed=seed,
-               testcase=testcase)
+    """Run one cocotb test on the gateway wrapper of a window count."""
+    return tb_lib.run_wrapper(f"gw{windows}", "tb_gateway", test_module, testcase,
+                              {"Windows": windows}, flist="rtl/gateway.f", seed=seed)

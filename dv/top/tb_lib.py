@@ -400,45 +400,37 @@ class ObsMonitor:
 
 # TESTBENCH
 
-class Tb:
-    def __init__(self, dut, seed, windows=1, watchdog_cycles=200_000):
+class TopTb:
+    """Clock, APB port, exchange monitor, reset, status polling and watchdog of a top level.
+
+    A subclass names the outputs that must be low in reset (QUIET_OUTPUTS), clears its own
+    records after a reset (restart) and says how far a test got (progress).
+    """
+
+    QUIET_OUTPUTS = ("apb_pready", "irq_o")
+    POLL_INTERVAL = 48
+
+    def __init__(self, dut, seed, windows, watchdog_cycles):
         self.dut = dut
         self.seed = seed
         self.rng = random.Random(seed)
         self.np_rng = np.random.default_rng(seed)
         self.windows = windows
-        self.model = Expectation(windows)
         self.log = dut._log
 
         dut.rst_ni.value = 0
         cocotb.start_soon(Clock(dut.clk_i, PERIOD_PS, period_high=PERIOD_PS // 2,
                                 unit="ps").start())
-
         self.apb = ApbPort(dut, seed)
-        # The source has no reset: a burst cut by reset goes on afterwards, as a stale tail.
-        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk_i)
-        self.source.log.setLevel("WARNING")
-        self.input_monitor = None
-        self.dec_sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_dec"), dut.clk_i,
-                                      dut.rst_ni, reset_active_level=False)
-        self.enc_sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_enc"), dut.clk_i,
-                                      dut.rst_ni, reset_active_level=False)
-        self.dec_sink.log.setLevel("WARNING")
-        self.enc_sink.log.setLevel("WARNING")
         self.obs = ObsMonitor(dut, windows)
 
-        self.jobs = []            # accepted pushes since the last reset, in push order
-        self.statuses = []        # popped status words
-        self.dec_frames = []
-        self.enc_frames = []
+        self.jobs = []            # jobs since the last reset, in push order
+        self.statuses = []        # words popped from the status FIFO
         self.seq = 0
-        self.next_tag = self.rng.randrange(256)
         self.polling = False
         self.poller = None
         self.pop_lock = Lock()
         self.status_event = Event()
-        cocotb.start_soon(self._collect(self.dec_sink, self.dec_frames))
-        cocotb.start_soon(self._collect(self.enc_sink, self.enc_frames))
         self.watchdog_cycles = watchdog_cycles
         cocotb.start_soon(self._watchdog(watchdog_cycles))
 
@@ -446,30 +438,11 @@ class Tb:
 
     async def _watchdog(self, cycles):
         await Timer(cycles * PERIOD_PS, "ps")
-        raise AssertionError(
-            f"watchdog: test not finished after {cycles} cycles (seed {self.seed}); "
-            f"{len(self.statuses)} of {len(self.jobs)} statuses, "
-            f"{len(self.dec_frames)} decoded frames")
+        raise AssertionError(f"watchdog: test not finished after {cycles} cycles "
+                             f"(seed {self.seed}); {self.progress()}")
 
-    async def _collect(self, sink, frames):
-        while True:
-            frame = await sink.recv(compact=False)
-            frames.append(frame)
-
-    def watch_input(self):
-        """Record accepted input beats (needed for latency)."""
-        if self.input_monitor is None:
-            self.input_monitor = AxiStreamMonitor(AxiStreamBus.from_prefix(self.dut, "s_axis"),
-                                                  self.dut.clk_i)
-            self.input_monitor.log.setLevel("WARNING")
-        return self.input_monitor
-
-    def set_input_gaps(self, busy):
-        set_pauses(self.source, random.Random(self.seed + 1), busy)
-
-    def set_output_backpressure(self, busy):
-        set_pauses(self.dec_sink, random.Random(self.seed + 2), busy)
-        set_pauses(self.enc_sink, random.Random(self.seed + 3), busy)
+    def progress(self):
+        return f"{len(self.statuses)} of {len(self.jobs)} statuses"
 
     async def cycles(self, count):
         """Wait about count cycles and return at a rising edge."""
@@ -477,24 +450,20 @@ class Tb:
             await Timer((count - 1) * PERIOD_PS + PERIOD_PS // 2, "ps")
         await RisingEdge(self.dut.clk_i)
 
-    async def count_input_beats(self, cycles):
-        """Beats taken on the input stream over the next cycles."""
-        taken = 0
-        for _ in range(cycles):
-            await RisingEdge(self.dut.clk_i)
-            taken += int(self.dut.s_axis_tvalid.value) & int(self.dut.s_axis_tready.value)
-        return taken
-
     def outputs_idle(self):
-        dut = self.dut
-        names = ("apb_pready", "s_axis_tready", "m_axis_dec_tvalid", "m_axis_enc_tvalid", "irq_o")
-        return {name: int(getattr(dut, name).value) for name in names}
+        """Levels of every output that must be low in reset."""
+        return {name: int(getattr(self.dut, name).value) for name in self.QUIET_OUTPUTS}
+
+    def check_quiet(self, when):
+        high = [name for name, value in self.outputs_idle().items() if value]
+        assert not high, f"{', '.join(high)} high {when}"
 
     async def reset(self, cycles=5, on_release=None):
         """Reset with the outputs checked low until the block leaves reset.
 
         on_release is awaited between the first and the second edge after rst_ni rises, so
-        whatever it starts is offered in the first cycle after reset.
+        whatever it starts is offered in the first cycle after reset. Jobs, statuses and
+        sequence numbers start over.
         """
         await self.stop_polling()
         dut = self.dut
@@ -518,17 +487,15 @@ class Tb:
         self.apb.in_reset = False
         self.jobs = []
         self.statuses = []
-        self.dec_frames.clear()
-        self.enc_frames.clear()
-        self.obs.clear()
         self.seq = 0
+        self.obs.clear()
+        self.restart()
 
-    def check_quiet(self, when):
-        levels = self.outputs_idle()
-        high = [name for name, value in levels.items() if value]
-        assert not high, f"{', '.join(high)} high {when}"
+    def restart(self):
+        """Clear the records of a subclass after a reset."""
 
     async def start(self, poll=True):
+        """Reset, check ID and start polling the status FIFO."""
         await self.reset()
         identity = await self.read(ID)
         assert identity == ID_VALUE, f"ID reads {identity:#x}"
@@ -546,15 +513,22 @@ class Tb:
     async def state(self):
         return state_fields(await self.read(STATE))
 
-    async def abort(self):
-        await self.write(CTRL, CTRL_ABORT)
+    async def wait_state(self, predicate, limit=20_000, what="state"):
+        """Poll STATE until predicate(fields) holds."""
+        start = cycles_now()
+        while True:
+            fields = await self.state()
+            if predicate(fields):
+                return fields
+            assert cycles_now() - start <= limit, f"{what} not reached in {limit} cycles: {fields}"
+            await self.cycles(3)
 
     # status polling
 
-    def start_polling(self, interval=48):
+    def start_polling(self, interval=None):
         self.polling = True
         if self.poller is None:
-            self.poller = cocotb.start_soon(self._poll(interval))
+            self.poller = cocotb.start_soon(self._poll(interval or self.POLL_INTERVAL))
 
     async def stop_polling(self):
         self.polling = False
@@ -579,6 +553,110 @@ class Tb:
         if level:
             self.status_event.set()
         return level
+
+    # stimulus
+
+    def soft_values(self, ctx, count, kind, sigma=None):
+        """count soft values of a kind: "noisy" codeword, "saturated", "random" or "zero"."""
+        if kind == "random":
+            return random_soft(self.np_rng, count)
+        if kind == "zero":
+            return np.zeros(count, dtype=np.int8)
+        bits = data_bits(self.np_rng, ctx["n"], ctx.get("crc_mode", 0))
+        sent = sent_codeword(model.job.full_context(ctx), bits)
+        if kind == "saturated":
+            return saturated_soft(sent)
+        sigma = sigma if sigma is not None else self.rng.uniform(0.6, 1.0)
+        return noisy_soft(self.np_rng, sent, sigma)
+
+    # checking
+
+    def raise_errors(self, errors):
+        """Fail on the scoreboard's mismatches, then on any APB access with wait states."""
+        if errors:
+            message = "\n".join(errors[:12])
+            more = f"\n... {len(errors) - 12} more" if len(errors) > 12 else ""
+            raise AssertionError(f"seed {self.seed}: {len(errors)} mismatches\n{message}{more}")
+        violations = self.apb.wait_violations
+        assert not violations, f"APB access with wait states: {violations[0]}"
+
+    def record(self, name, values):
+        """Append a measurement to the measurements file of the build folder."""
+        path = Path(os.getcwd()) / "measurements.json"
+        data = json.loads(path.read_text()) if path.exists() else {}
+        data[name] = values
+        path.write_text(json.dumps(data, indent=2, sort_keys=True))
+        self.log.info("measurement %s: %s", name, values)
+
+
+class Tb(TopTb):
+    """The payload top with its streams."""
+
+    QUIET_OUTPUTS = ("apb_pready", "s_axis_tready", "m_axis_dec_tvalid", "m_axis_enc_tvalid",
+                     "irq_o")
+
+    def __init__(self, dut, seed, windows=1, watchdog_cycles=200_000):
+        super().__init__(dut, seed, windows, watchdog_cycles)
+        self.model = Expectation(windows)
+
+        # The source has no reset: a burst cut by reset goes on afterwards, as a stale tail.
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk_i)
+        self.source.log.setLevel("WARNING")
+        self.input_monitor = None
+        self.dec_sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_dec"), dut.clk_i,
+                                      dut.rst_ni, reset_active_level=False)
+        self.enc_sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_enc"), dut.clk_i,
+                                      dut.rst_ni, reset_active_level=False)
+        self.dec_sink.log.setLevel("WARNING")
+        self.enc_sink.log.setLevel("WARNING")
+
+        self.dec_frames = []
+        self.enc_frames = []
+        self.next_tag = self.rng.randrange(256)
+        cocotb.start_soon(self._collect(self.dec_sink, self.dec_frames))
+        cocotb.start_soon(self._collect(self.enc_sink, self.enc_frames))
+
+    # infrastructure
+
+    def progress(self):
+        return f"{super().progress()}, {len(self.dec_frames)} decoded frames"
+
+    def restart(self):
+        self.dec_frames.clear()
+        self.enc_frames.clear()
+
+    async def _collect(self, sink, frames):
+        while True:
+            frame = await sink.recv(compact=False)
+            frames.append(frame)
+
+    def watch_input(self):
+        """Record accepted input beats (needed for latency)."""
+        if self.input_monitor is None:
+            self.input_monitor = AxiStreamMonitor(AxiStreamBus.from_prefix(self.dut, "s_axis"),
+                                                  self.dut.clk_i)
+            self.input_monitor.log.setLevel("WARNING")
+        return self.input_monitor
+
+    def set_input_gaps(self, busy):
+        set_pauses(self.source, random.Random(self.seed + 1), busy)
+
+    def set_output_backpressure(self, busy):
+        set_pauses(self.dec_sink, random.Random(self.seed + 2), busy)
+        set_pauses(self.enc_sink, random.Random(self.seed + 3), busy)
+
+    async def count_input_beats(self, cycles):
+        """Beats taken on the input stream over the next cycles."""
+        taken = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+            taken += int(self.dut.s_axis_tvalid.value) & int(self.dut.s_axis_tready.value)
+        return taken
+
+    # control
+
+    async def abort(self):
+        await self.write(CTRL, CTRL_ABORT)
 
     async def wait_statuses(self, count, limit=None):
         """Wait until count statuses have been popped since reset."""
@@ -628,28 +706,15 @@ class Tb:
         self.send(burst_frame(values, job.tag, start=start, pad=pad))
 
     def make_job(self, ctx, burst="noisy", sigma=None):
-        """Job with a burst of the kind asked for (noisy codeword, random, saturated, zero)."""
+        """Job with a burst of the kind asked for (see soft_values) or of the values given."""
         job = Job(ctx=ctx)
         count = self.model.soft_count(ctx)
         if count == 0 or burst is None:
             job.burst = None
-            return job
-        if isinstance(burst, np.ndarray):
+        elif isinstance(burst, np.ndarray):
             job.burst = burst.astype(np.int8)
-            return job
-        if burst == "random":
-            job.burst = random_soft(self.np_rng, count)
-            return job
-        if burst == "zero":
-            job.burst = np.zeros(count, dtype=np.int8)
-            return job
-        bits = data_bits(self.np_rng, ctx["n"], ctx["crc_mode"])
-        sent = sent_codeword(ctx, bits)
-        if burst == "saturated":
-            job.burst = saturated_soft(sent)
         else:
-            sigma = sigma if sigma is not None else self.rng.uniform(0.6, 1.0)
-            job.burst = noisy_soft(self.np_rng, sent, sigma)
+            job.burst = self.soft_values(ctx, count, burst, sigma)
         return job
 
     async def run_jobs(self, jobs, ahead=3, push_gap=(0, 0)):
@@ -666,16 +731,6 @@ class Tb:
             if job.burst is not None and self.model.wants_burst(job.ctx):
                 self.send_burst(job)
         await self.wait_statuses(base + len(jobs))
-
-    async def wait_state(self, predicate, limit=20_000, what="state"):
-        """Poll STATE until predicate(fields) holds."""
-        start = cycles_now()
-        while True:
-            fields = await self.state()
-            if predicate(fields):
-                return fields
-            assert cycles_now() - start <= limit, f"{what} not reached in {limit} cycles: {fields}"
-            await self.cycles(3)
 
     def forget(self):
         """Start a new scoreboard section; every earlier job must have been checked."""
@@ -705,21 +760,7 @@ class Tb:
     # checking
 
     def check(self, exchange=True):
-        errors = Scoreboard(self).run(exchange)
-        if errors:
-            message = "\n".join(errors[:12])
-            more = f"\n... {len(errors) - 12} more" if len(errors) > 12 else ""
-            raise AssertionError(f"seed {self.seed}: {len(errors)} mismatches\n{message}{more}")
-        violations = self.apb.wait_violations
-        assert not violations, f"APB access with wait states: {violations[0]}"
-
-    def record(self, name, values):
-        """Append a measurement to the measurements file of the build folder."""
-        path = Path(os.getcwd()) / "measurements.json"
-        data = json.loads(path.read_text()) if path.exists() else {}
-        data[name] = values
-        path.write_text(json.dumps(data, indent=2, sort_keys=True))
-        self.log.info("measurement %s: %s", name, values)
+        self.raise_errors(Scoreboard(self).run(exchange))
 
 
 class Scoreboard:
@@ -746,15 +787,16 @@ class Scoreboard:
                     len(tb.obs.events) if exchange else 0)
         return self.errors
 
-    def check_statuses(self, jobs, statuses):
-        for index, job in enumerate(jobs):
+    def check_statuses(self, jobs, statuses, words=None):
+        """Popped status words against the jobs' own, or against words when given."""
+        words = [job.status for job in jobs] if words is None else words
+        for index, (job, word) in enumerate(zip(jobs, words)):
             if index >= len(statuses):
                 self.errors.append(f"status missing for {self.job_text(job)}")
                 return
-            if statuses[index] != job.status:
+            if statuses[index] != word:
                 self.errors.append(f"status {index}: got {describe_status(statuses[index])}, "
-                                   f"expected {describe_status(job.status)} "
-                                   f"for {self.job_text(job)}")
+                                   f"expected {describe_status(word)} for {self.job_text(job)}")
         for extra in statuses[len(jobs):]:
             self.errors.append(f"unexpected status {describe_status(extra)}")
 
@@ -917,11 +959,18 @@ async def latency(tb):
 TOPS = {"w1": 1, "w8": 8}
 
 
-def run_top(variant, test_module, testcase, seed=1):
-    """Build the wrapper of one window count (once) and run one cocotb test on it."""
+def run_wrapper(variant, toplevel, test_module, testcase, parameters, flist="rtl/payload.f",
+                seed=1):
+    """Build a top-level wrapper variant in its own folder (once) and run one cocotb test."""
     sys.path.insert(0, str(ROOT / "dv"))
     from common.runner import run
 
     build_dir = Path(os.environ.get("GR_BUILD_DIR", ROOT / "build")) / "top" / variant
-    return run(str(build_dir), "tb_payload", test_module, sources=["dv/top/tb/tb_payload.sv"],
-               parameters={"Windows": TOPS[variant]}, seed=seed, testcase=testcase)
+    return run(str(build_dir), toplevel, test_module, sources=[f"dv/top/tb/{toplevel}.sv"],
+               flist=flist, parameters=parameters, seed=seed, testcase=testcase)
+
+
+def run_top(variant, test_module, testcase, seed=1):
+    """Run one cocotb test on the payload wrapper of one window count."""
+    return run_wrapper(variant, "tb_payload", test_module, testcase,
+                       {"Windows": TOPS[variant]}, seed=seed)

@@ -7,7 +7,7 @@ from gw_lib import (ARID_DESC, ARID_INPUT, AWID_OUTPUT, BUILD, CNT_DISCARDED, CN
                     DESC_ERROR, ID, ID_VALUE, IRQ_BURST_DISCARDED, IRQ_ENABLE, IRQ_PUSH_REFUSED,
                     IRQ_STATUS, IRQ_STATUS_READY, RING_BASE_HI, RING_BASE_LO, RING_HEAD, RING_SIZE,
                     RING_TAIL, STAT_POP, GwScoreboard, GwTb, cycles_now, dma, model)
-from tb_lib import CTX_REGS, Scoreboard, make_ctx
+from tb_lib import CTX_REGS, make_ctx
 from test_gw_errors import (RATE_HALF, busy_memory, check_idle_reads, check_port_settled,
                             check_read_limits, check_status_order, describe_offer,
                             input_beats_read, input_range, offer_mark, output_range,
@@ -21,7 +21,7 @@ def traffic_jobs(tb, count, low=200, high=600):
     jobs = []
     for _ in range(count):
         n = tb.rng.choice([m for m in range(low, high, 4) if m % 7])
-        ctx = make_ctx(n, 0, tb.rng, windows=16, iterations=1, **RATE_HALF)
+        ctx = make_ctx(n, 0, tb.rng, windows=tb.windows, iterations=1, **RATE_HALF)
         jobs.append(tb.make_job(ctx))
     return jobs
 
@@ -169,7 +169,7 @@ async def ring_registers(dut):
     tb.ring_enable = False
     await tb.cycles(200)
     assert not (await tb.state())["ring_enabled"], "CTRL write with bit 1 clear left the ring on"
-    assert await tb.read(CNT_JOBS) == 5 and not tb.fifo[5:], "abort while idle posted a status"
+    assert await tb.read(CNT_JOBS) == 5 and not tb.statuses[5:], "abort while idle posted a status"
 
     # disabled, RING_SIZE zeroes both indices and the DMA starts again at entry 0
     await tb.write(RING_SIZE, 4)
@@ -208,14 +208,16 @@ async def s2_rejected_descriptor(dut):
     even = rejected(make_ctx(400, 0, rng, p0=2, p1=0, p2=0, p3=0), "P0 shares a factor with N")
     wide = rejected(make_ctx(400, 0, rng, windows=17), "17 windows")
     zero_iterations = rejected(make_ctx(96, 0, rng, iterations=0), "no iterations", length=0xFFFF)
-    one_window = rejected(make_ctx(2040, 0, rng, windows=1), "window past the bank",
+    past_bank = 4 * (model.job.N_MAX // tb.windows // 4 + 1)
+    one_window = rejected(make_ctx(past_bank, 0, rng, windows=1), "window past the bank",
                           length=0xFFFF)
     empty = tb.make_job(make_ctx(64, 0, rng, mask=0, mask_len=6), "random", length=4096,
                         note="K = 0")
     assert soft_count(tb, empty.ctx) == 0 and model.job_setup(empty.ctx, tb.build).legal
 
     good = [tb.make_job(small_ctx(tb), note="good") for _ in range(6)]
-    big = tb.make_job(make_ctx(1196, 0, rng, windows=16, iterations=2, **RATE_HALF), note="good")
+    big = tb.make_job(make_ctx(1196, 0, rng, windows=tb.windows, iterations=2, **RATE_HALF),
+                       note="good")
     jobs = [good[0], over, good[1], even, wide, zero_iterations, one_window, big, empty,
             *good[2:]]
     await tb.run_jobs(jobs)
@@ -295,7 +297,7 @@ async def post_clear(dut):
     await tb.pop_statuses()
     tb.fill()
     tb.check()
-    assert len(tb.fifo) == 4
+    assert len(tb.statuses) == 4
 
 
 @cocotb.test()
@@ -491,7 +493,7 @@ async def abort_mid_load(dut):
     await tb.setup_ring(16)
 
     first = tb.make_job(small_ctx(tb, n=48, iterations=1), note="done before the abort")
-    loading = tb.make_job(make_ctx(2000, 0, tb.rng, windows=16, iterations=2, **RATE_HALF),
+    loading = tb.make_job(make_ctx(2000, 0, tb.rng, windows=tb.windows, iterations=2, **RATE_HALF),
                           note="loading at the abort")
     queued = [tb.make_job(small_ctx(tb), note="queued at the abort") for _ in range(2)]
     await tb.submit([first, loading, *queued])
@@ -505,7 +507,8 @@ async def abort_mid_load(dut):
     record = await tb.write(CTRL, CTRL_ABORT | CTRL_RING_ENABLE)
     aborted = record.cycle
     after = [tb.make_job(small_ctx(tb), note="after the abort") for _ in range(3)]
-    after.append(tb.make_job(make_ctx(1196, 0, tb.rng, windows=16, iterations=2, **RATE_HALF),
+    after.append(tb.make_job(make_ctx(1196, 0, tb.rng, windows=tb.windows, iterations=2,
+                                      **RATE_HALF),
                              note="after the abort"))
     await tb.run_jobs(after)
     await tb.drain()
@@ -536,9 +539,10 @@ async def abort_mid_decode(dut):
     await tb.setup_ring(16)
 
     held = tb.make_job(small_ctx(tb, n=64), note="output held")
-    decoding = tb.make_job(make_ctx(2000, 0, tb.rng, windows=16, iterations=6, **RATE_HALF),
+    decoding = tb.make_job(make_ctx(2000, 0, tb.rng, windows=tb.windows, iterations=6, **RATE_HALF),
                            note="decoding at the abort")
-    loaded = tb.make_job(make_ctx(300, 0, tb.rng, windows=8, iterations=2), note="loaded")
+    loaded = tb.make_job(make_ctx(300, 0, tb.rng, windows=min(8, tb.windows), iterations=2),
+                         note="loaded")
     queued = tb.make_job(small_ctx(tb), note="queued")
     tb.mem.set_stalls(0, channels=("w",))
     tb.mem.w.pause = True
@@ -586,9 +590,9 @@ async def abort_mid_decode(dut):
     # exchange words of the held job before the abort, of the later jobs after it
     board = GwScoreboard(tb)
     events = tb.obs.events
-    Scoreboard.check_exchange(board, [held], events[:held.n * held.halves])
-    Scoreboard.check_exchange(board, [job for job in after if job.expect.decoded],
-                              [event for event in events if event[0] > aborted + 300])
+    board.check_exchange([held], events[:held.n * held.halves])
+    board.check_exchange([job for job in after if job.expect.decoded],
+                         [event for event in events if event[0] > aborted + 300])
     assert not board.errors, f"seed {tb.seed}: " + "\n".join(board.errors[:6])
 
 
@@ -710,7 +714,7 @@ async def reset_mid_traffic(dut):
         f"access after reset completed at cycle {record.cycle} with {record.waits} waits, "
         f"PSLVERR {int(record.slverr)}, reset ended at {tb.apb.reset_end}")
     assert await tb.read(RING_SIZE) == 8
-    assert await tb.read(BUILD) == tb.windows | (1 << 9) | (64 << 16) | (16 << 24)
+    assert await tb.read(BUILD) == tb.build_word
 
     tb.start_polling()
     offers_since = offer_mark(tb)

@@ -306,7 +306,7 @@ async def r9_read_error_mid_burst(dut):
     offers_since = offer_mark(tb)
     await tb.setup_ring(16)
 
-    long_ctx = make_ctx(1024, 0, tb.rng, windows=16, iterations=1, **RATE_HALF)
+    long_ctx = make_ctx(1024, 0, tb.rng, windows=tb.windows, iterations=1, **RATE_HALF)
     count = soft_count(tb, long_ctx)
     jobs = [tb.make_job(small_ctx(tb, n=100), note="before")]
     middle = tb.make_job(long_ctx, "random", length=count + 100, note="error in mid-burst, long")
@@ -316,7 +316,7 @@ async def r9_read_error_mid_burst(dut):
     jobs += [first, tb.make_job(small_ctx(tb), note="between")]
     last = tb.make_job(small_ctx(tb, n=160, **RATE_HALF), "random",
                        note="error on the last beat")
-    pair_ctx = make_ctx(160, 0, tb.rng, windows=10, iterations=1, **RATE_HALF)
+    pair_ctx = make_ctx(160, 0, tb.rng, windows=min(10, tb.windows), iterations=1, **RATE_HALF)
     pair = [tb.make_job(pair_ctx, "random", note="error in the second burst"),
             tb.make_job(pair_ctx, "random", note="DECERR in the partial last burst")]
     jobs += [last, *pair] + [tb.make_job(small_ctx(tb), note="after") for _ in range(3)]
@@ -381,7 +381,7 @@ async def write_errors(dut):
     await tb.setup_ring(16)
 
     def big(note, post=True):
-        ctx = make_ctx(1196, 0, tb.rng, windows=16, iterations=1, **RATE_HALF)
+        ctx = make_ctx(1196, 0, tb.rng, windows=tb.windows, iterations=1, **RATE_HALF)
         return tb.make_job(ctx, post=post, note=note)
 
     def fail_output(job, resp, beat=17):
@@ -414,7 +414,7 @@ async def write_errors(dut):
 
     for job in (output_post, both, output_quiet):
         assert job.expect.write_error, f"model misses the output error of {job.note}"
-    fifo_errors = [word for word in tb.fifo if (word >> 30) & 1]
+    fifo_errors = [word for word in tb.statuses if (word >> 30) & 1]
     assert len(fifo_errors) == 3, f"seed {tb.seed}: {len(fifo_errors)} FIFO words with WRITE_ERROR"
     check_status_order(tb, offers_since, jobs)
     check_port_settled(tb, tb.since)

@@ -78,7 +78,7 @@ async def first_jobs(dut):
 
 @cocotb.test()
 async def random_jobs(dut):
-    """Random legal jobs over the whole parameter range at W = 16, bit-exact against the model."""
+    """Random legal jobs over the whole parameter range, bit-exact against the model."""
     tb = GwTb(dut, seed=2101, watchdog_cycles=900_000)
     await start(tb, 16)
     rng = tb.rng
@@ -90,14 +90,16 @@ async def random_jobs(dut):
         contexts.append(random_gw_ctx(tb, n, iterations))
     contexts += [
         random_gw_ctx(tb, 16, 16, windows=1, mask=0x3F, mask_len=6),
-        random_gw_ctx(tb, 4096, 1, windows=16, crc_mode=2),
-        random_gw_ctx(tb, 2036, 1, windows=16, **RATE_HALF),
-        random_gw_ctx(tb, 1200, 2, windows=5, log_map=0),
-        random_gw_ctx(tb, 424, 3, windows=8, **RATE_HALF),
-        random_gw_ctx(tb, 300, 6, windows=3, scale=12, crc_mode=1, early_stop=1, **RATE_HALF),
+        random_gw_ctx(tb, 4096, 1, windows=tb.windows, crc_mode=2),
+        random_gw_ctx(tb, 2036, 1, windows=tb.windows, **RATE_HALF),
+        random_gw_ctx(tb, 1200, 2, windows=min(5, tb.windows), log_map=0),
+        random_gw_ctx(tb, 424, 3, windows=min(8, tb.windows), **RATE_HALF),
+        random_gw_ctx(tb, 300, 6, windows=min(3, tb.windows), scale=12, crc_mode=1,
+                      early_stop=1, **RATE_HALF),
         random_gw_ctx(tb, 92, 3, windows=2, mask=1, mask_len=1, scale=1, log_map=0),
-        random_gw_ctx(tb, 200, 2, windows=4, mask=0xFFFFFFFF, mask_len=32, scale=16),
-        random_gw_ctx(tb, 64, 2, windows=16, mask=0, mask_len=17),
+        random_gw_ctx(tb, 200, 2, windows=min(4, tb.windows), mask=0xFFFFFFFF, mask_len=32,
+                      scale=16),
+        random_gw_ctx(tb, 64, 2, windows=tb.windows, mask=0, mask_len=17),
     ]
 
     jobs = []
@@ -129,7 +131,7 @@ def check_reached(tb):
     reached = {
         "every N mod 7 residue": {ctx["n"] % 7 for ctx in contexts} == set(range(1, 7)),
         "N = 16 and N = 4096": {16, 4096} <= {ctx["n"] for ctx in contexts},
-        "W_job 1 and 16": {1, 16} <= {ctx["windows"] for ctx in contexts},
+        "W_job 1 and W": {1, tb.windows} <= {ctx["windows"] for ctx in contexts},
         "contended and contention-free": {contended(setup) for setup in setups} == {0, 1},
         "mask lengths 1 and 32": {1, 32} <= {ctx["mask_len"] for ctx in contexts},
         "an all-punctured job": any(setup.soft_count == 0 for setup in setups),
@@ -165,8 +167,8 @@ async def counters(dut):
     """Jobs that stop early count in CNT_EARLY only when their descriptor posts."""
     tb = GwTb(dut, seed=2106, watchdog_cycles=60_000)
     await start(tb, 8, busy=0.1)
-    jobs = [tb.make_job(make_ctx(48, 0, tb.rng, iterations=4, early_stop=1, windows=4,
-                                 **RATE_HALF), "saturated", post=post)
+    jobs = [tb.make_job(make_ctx(48, 0, tb.rng, iterations=4, early_stop=1,
+                                 windows=min(4, tb.windows), **RATE_HALF), "saturated", post=post)
             for post in (True, False, True, False)]
     await tb.run_jobs(jobs)
     await tb.drain()
@@ -265,8 +267,8 @@ async def abort_in_decode(tb, prefix, dropped, after, kept=()):
     Every descriptor is fetched before the abort, so the long job and the dropped ones must
     post ABORTED in push order, between the statuses of prefix and those of after.
     """
-    decoding = tb.make_job(random_gw_ctx(tb, 2048, 6, windows=16, early_stop=0, **RATE_HALF),
-                           "noisy", note="decoding at the abort")
+    decoding = tb.make_job(random_gw_ctx(tb, 2048, 6, windows=tb.windows, early_stop=0,
+                                         **RATE_HALF), "noisy", note="decoding at the abort")
     first = [*prefix, decoding, *dropped]
     assert len(first) <= dma.SLOTS
     await tb.submit(first)
@@ -308,7 +310,7 @@ async def status_order(dut):
                tb.make_job(random_gw_ctx(tb, 60, 2), "noisy"),
                tb.make_job(random_gw_ctx(tb, 36, 1), "noisy"),
                tb.make_job(make_ctx(48, 0, rng, p0=6), None, length=0, note="rejected"),
-               tb.make_job(make_ctx(4000, 0, rng, windows=15), None, length=0,
+               tb.make_job(make_ctx(4000, 0, rng, windows=tb.windows - 1), None, length=0,
                            note="rejected")]
     after = [tb.make_job(random_gw_ctx(tb, 44, 2), "noisy"),
              tb.make_job(make_ctx(52, 0, rng, p0=8), None, length=0, note="rejected"),

@@ -1,11 +1,10 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-import gw_lib
 import test_gw_control
 import test_gw_errors
 import test_gw_jobs
-from gw_lib import ARID_INPUT, BEAT_BYTES, DECERR, OKAY, SLVERR, dma, model
+from gw_lib import ARID_INPUT, BEAT_BYTES, DECERR, OKAY, SLVERR, GwTb, dma, model
 from tb_lib import RATE_HALF_MASK, make_ctx
 from test_gw_errors import (busy_memory, check_port_settled, check_read_limits, input_beats_read,
                             natural_bursts, offer_mark, small_ctx, soft_count)
@@ -14,28 +13,31 @@ WINDOWS = 2
 RATE_HALF = dict(mask=RATE_HALF_MASK[0], mask_len=RATE_HALF_MASK[1])
 
 
-# TWO-WINDOW BUILD
+# GATEWAY TESTS AT TWO WINDOWS
 
-class SmallGwTb(gw_lib.GwTb):
-    """Gateway testbench that takes its window count from the build."""
-
-    def __init__(self, dut, seed, windows=None, watchdog_cycles=300_000):
-        super().__init__(dut, seed, windows or len(dut.obs_wr_valid), watchdog_cycles)
-
-
-# The tests below create their testbench through the name GwTb of their own module, so it is
-# rebound here. Jobs wider than the build are rejected by setup, as the model predicts.
-for module in (test_gw_control, test_gw_errors, test_gw_jobs):
-    module.GwTb = SmallGwTb
-
+# The gateway tests take W from the build and size their jobs to it. Throughput and latency
+# are left out, because their targets belong to the 16-window build.
 first_jobs = test_gw_jobs.first_jobs
+random_jobs = test_gw_jobs.random_jobs
+back_to_back = test_gw_jobs.back_to_back
 ring_wrap_256 = test_gw_jobs.ring_wrap_256
 ring_refill = test_gw_jobs.ring_refill
+status_order = test_gw_jobs.status_order
+counters = test_gw_jobs.counters
+abort_rejected_in_setup = test_gw_jobs.abort_rejected_in_setup
 desc_read_error = test_gw_errors.desc_read_error
+r9_read_error_mid_burst = test_gw_errors.r9_read_error_mid_burst
+write_errors = test_gw_errors.write_errors
 ring_registers = test_gw_control.ring_registers
+s2_rejected_descriptor = test_gw_control.s2_rejected_descriptor
 desc_lengths = test_gw_control.desc_lengths
 post_clear = test_gw_control.post_clear
 status_fifo_full = test_gw_control.status_fifo_full
+s5_quiesce_before_reset = test_gw_control.s5_quiesce_before_reset
+abort_mid_load = test_gw_control.abort_mid_load
+abort_mid_decode = test_gw_control.abort_mid_decode
+abort_random = test_gw_control.abort_random
+reset_mid_traffic = test_gw_control.reset_mid_traffic
 
 
 # INPUT READ ERRORS
@@ -53,7 +55,7 @@ async def watch_loader_input(tb, beats):
 @cocotb.test()
 async def input_read_errors(dut):
     """Input read errors in mid-burst and on the first and last beat, with jobs that fit W = 2."""
-    tb = SmallGwTb(dut, seed=1404, watchdog_cycles=300_000)
+    tb = GwTb(dut, seed=1404, watchdog_cycles=300_000)
     await tb.start()
     busy_memory(tb, read=(8, 40))
     offers_since = offer_mark(tb)
@@ -62,7 +64,7 @@ async def input_read_errors(dut):
     cocotb.start_soon(watch_loader_input(tb, loader_beats))
 
     # Every length is at least K, so no beat into the loader may carry the short flag.
-    long_ctx = make_ctx(1024, 0, tb.rng, windows=WINDOWS, iterations=1, **RATE_HALF)
+    long_ctx = make_ctx(1024, 0, tb.rng, windows=tb.windows, iterations=1, **RATE_HALF)
     count = soft_count(tb, long_ctx)
     assert count, "the long context is not legal at this window count"
     middle = tb.make_job(long_ctx, "random", length=count + 100, note="SLVERR in mid-burst, long")
@@ -104,14 +106,31 @@ async def input_read_errors(dut):
     assert not shorts, f"seed {tb.seed}: {shorts} beats into the loader flagged short"
 
 
+# The mutant rows of the DMA read side run the first list.
 TESTCASES = ["first_jobs", "ring_wrap_256", "ring_refill", "desc_read_error", "ring_registers",
              "desc_lengths", "post_clear", "status_fifo_full", "input_read_errors"]
+CONTROL_CASES = ["s2_rejected_descriptor", "s5_quiesce_before_reset", "abort_mid_load",
+                 "abort_mid_decode", "abort_random", "reset_mid_traffic"]
+JOB_CASES = ["random_jobs", "back_to_back", "status_order", "counters", "abort_rejected_in_setup",
+             "r9_read_error_mid_burst", "write_errors"]
 
 
 # PYTEST
 
-def test_gw_small():
+def run(testcases):
     # The build sits under sim/ with the unit builds, where the mutant runner looks for it.
-    from common.runner import run
-    run(f"gw{WINDOWS}", "tb_gateway", "test_gw_small", sources=["dv/top/tb/tb_gateway.sv"],
-        flist="rtl/gateway.f", parameters={"Windows": WINDOWS}, testcase=TESTCASES)
+    from common.runner import run as run_build
+    run_build(f"gw{WINDOWS}", "tb_gateway", "test_gw_small", sources=["dv/top/tb/tb_gateway.sv"],
+              flist="rtl/gateway.f", parameters={"Windows": WINDOWS}, testcase=testcases)
+
+
+def test_gw_small():
+    run(TESTCASES)
+
+
+def test_gw_small_control():
+    run(CONTROL_CASES)
+
+
+def test_gw_small_jobs():
+    run(JOB_CASES)
