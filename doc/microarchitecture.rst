@@ -108,6 +108,13 @@ passes it, so its figure includes the 42 cycles.
 SISO window ports
 -----------------
 
+The window is built from five units, each small enough to be laid out
+alone: ``gr_siso_ctrl`` (sub-window sequencer, sub-window buffer, both
+branch metric stages, difference-metric memory and write queue),
+``gr_bwd_proc``, ``gr_fwd_proc`` with the traceback pair, ``gr_llr`` and
+``gr_bnd_store``. The window level itself holds only their connections and
+the traceback invariant assertion.
+
 ``gr_siso_window`` has parameters ``CFG`` and the struct type parameters of
 its interfaces, and these ports:
 

@@ -48,15 +48,7 @@ module gr_siso_window
   localparam int unsigned PosWidth = $clog2(SubWinLen);
   localparam int unsigned MaxSubWindows = (CFG.n_max / CFG.windows + SubWinLen - 1) / SubWinLen;
   localparam int unsigned SubWidth = (MaxSubWindows > 1) ? $clog2(MaxSubWindows) : 1;
-  localparam int unsigned OutDepth = 16;
-  localparam int unsigned OutPtrWidth = $clog2(OutDepth) + 1;
   localparam logic [2:0] TbState = code_tb_state(CFG);
-
-  typedef struct packed {
-    bo_addr_t   addr;
-    ext_word_t  word;
-    couple_in_t couple;
-  } swin_entry_t;
 
   typedef struct packed {
     bo_addr_t            addr;
@@ -69,48 +61,57 @@ module gr_siso_window
     logic [PosWidth-1:0] pos;
   } fwd_side_t;
 
-  logic                      clear;
-  logic                      half_start;
+  // SEQUENCER AND BUFFERS
 
-  // SEQUENCER AND READ FRONT END
+  logic                          clear;
+  logic                          half_start;
+  logic                          b1_valid;
+  gamma_t    [         3:0][3:0] b1_gamma;
+  logic                          b1_first;
+  logic                          b1_last;
+  logic                          b1_half;
+  logic      [PosWidth-1:0]      b1_pos;
+  logic                          start_rd;
+  logic      [SubWidth-1:0]      start_sub;
+  logic                          start_edge;
+  logic                          dm_wr;
+  logic                          dm_wr_half;
+  logic      [PosWidth-1:0]      dm_wr_pos;
+  metric_t   [         1:0][2:0] dm_wr_diff;
+  logic                          dm_rd;
+  logic                          dm_rd_half;
+  logic      [PosWidth-1:0]      dm_rd_pos;
+  metric_t   [         1:0][2:0] dm_rd_diff;
+  logic                          f2_valid;
+  gamma_t    [         3:0][3:0] f2_gamma;
+  logic                          f2_first;
+  fwd_side_t                     f2_side;
+  logic                          f3_valid;
+  fwd_side_t                     f3_side;
+  logic                          alpha_end;
+  logic                          llr_valid;
+  ext_word_t                     llr_word;
+  bo_addr_t                      llr_addr;
 
-  logic                      bwd_pop;
-  bo_addr_t                  bwd_addr;
-  ext_word_t                 bwd_word;
-  couple_in_t                bwd_couple;
-  logic                      bwd_first;
-  logic                      bwd_last;
-  logic                      bwd_half;
-  logic       [PosWidth-1:0] bwd_pos;
-  logic                      start_rd;
-  logic       [SubWidth-1:0] start_sub;
-  logic                      start_edge;
-  logic                      fwd_issue;
-  logic                      fwd_first;
-  logic                      fwd_half;
-  logic       [PosWidth-1:0] fwd_pos;
-  logic                      fwd_sub_end;
-  logic                      fwd_window_last;
-  logic                      wr_accept;
-
-  gr_siso_seq #(
+  gr_siso_ctrl #(
     .CFG         (CFG),
     .in_rd_req_t (in_rd_req_t),
     .in_rd_rsp_t (in_rd_rsp_t),
     .ext_rd_req_t(ext_rd_req_t),
     .ext_rd_rsp_t(ext_rd_rsp_t),
-    .OutDepth    (OutDepth)
-  ) u_seq (
+    .ext_wr_req_t(ext_wr_req_t)
+  ) u_ctrl (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .start_i           (start_i),
-    .abort_i           (abort_i),
     .win_len_i         (cmd_i.win_len),
     .first_sub_i       (cmd_i.first_sub),
     .first_half_i      (cmd_i.first_half),
+    .interleaved_i     (cmd_i.interleaved),
+    .abort_i           (abort_i),
+    .done_o            (done_o),
     .half_start_o      (half_start),
     .clear_o           (clear),
-    .done_o            (done_o),
     .addr_valid_i      (addr_valid_i),
     .addr_ready_o      (addr_ready_o),
     .addr_i            (addr_i),
@@ -122,86 +123,43 @@ module gr_siso_window
     .ext_rd_req_o      (ext_rd_req_o),
     .ext_rd_rsp_valid_i(ext_rd_rsp_valid_i),
     .ext_rd_rsp_i      (ext_rd_rsp_i),
-    .bwd_valid_o       (bwd_pop),
-    .bwd_addr_o        (bwd_addr),
-    .bwd_word_o        (bwd_word),
-    .bwd_couple_o      (bwd_couple),
-    .bwd_first_o       (bwd_first),
-    .bwd_last_o        (bwd_last),
-    .bwd_half_o        (bwd_half),
-    .bwd_pos_o         (bwd_pos),
+    .ext_wr_valid_o    (ext_wr_valid_o),
+    .ext_wr_ready_i    (ext_wr_ready_i),
+    .ext_wr_req_o      (ext_wr_req_o),
+    .b1_valid_o        (b1_valid),
+    .b1_gamma_o        (b1_gamma),
+    .b1_first_o        (b1_first),
+    .b1_last_o         (b1_last),
+    .b1_half_o         (b1_half),
+    .b1_pos_o          (b1_pos),
     .start_rd_o        (start_rd),
     .start_sub_o       (start_sub),
     .start_edge_o      (start_edge),
-    .fwd_valid_o       (fwd_issue),
-    .fwd_first_o       (fwd_first),
-    .fwd_half_o        (fwd_half),
-    .fwd_pos_o         (fwd_pos),
-    .fwd_sub_end_o     (fwd_sub_end),
-    .fwd_window_last_o (fwd_window_last),
-    .wr_accept_i       (wr_accept)
-  );
-
-  // SUB-WINDOW BUFFER
-
-  swin_entry_t swin_rd_entry;
-
-  gr_swin_buf #(
-    .entry_t(swin_entry_t)
-  ) u_swin (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .clear_i   (clear),
-    .wr_i      (bwd_pop),
-    .wr_half_i (bwd_half),
-    .wr_pos_i  (bwd_pos),
-    .wr_entry_i('{addr: bwd_addr, word: bwd_word, couple: bwd_couple}),
-    .rd_i      (fwd_issue),
-    .rd_half_i (fwd_half),
-    .rd_pos_i  (fwd_pos),
-    .rd_entry_o(swin_rd_entry)
-  );
-
-  // BACKWARD BRANCH METRICS
-
-  logic                           b1_valid_q;
-  ext_word_t                      b1_word_q;
-  couple_in_t                     b1_couple_q;
-  logic                           b1_first_q;
-  logic                           b1_last_q;
-  logic                           b1_half_q;
-  logic       [PosWidth-1:0]      b1_pos_q;
-  gamma_t     [         3:0][3:0] b1_gamma;
-  ext_val_t   [         3:1]      b1_unused_intrinsic;
-  logic       [         1:0]      b1_unused_dec;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b1_valid_q <= 1'b0;
-    end else begin
-      b1_valid_q <= bwd_pop && !clear;
-    end
-  end
-
-  // The stage loads every cycle, because the backward pass takes it only with b1_valid_q.
-  always_ff @(posedge clk_i) begin
-    b1_word_q   <= bwd_word;
-    b1_couple_q <= bwd_couple;
-    b1_first_q  <= bwd_first;
-    b1_last_q   <= bwd_last;
-    b1_half_q   <= bwd_half;
-    b1_pos_q    <= bwd_pos;
-  end
-
-  gr_bmu u_bwd_bmu (
-    .word_i       (b1_word_q),
-    .couple_i     (b1_couple_q),
-    .interleaved_i(cmd_i.interleaved),
-    .swap_i       (cmd_i.interleaved && !b1_pos_q[0]),
-    .zero_word_i  (cmd_i.first_half),
-    .gamma_o      (b1_gamma),
-    .intrinsic_o  (b1_unused_intrinsic),
-    .old_dec_o    (b1_unused_dec)
+    .dm_wr_i           (dm_wr),
+    .dm_wr_half_i      (dm_wr_half),
+    .dm_wr_pos_i       (dm_wr_pos),
+    .dm_wr_diff_i      (dm_wr_diff),
+    .dm_rd_i           (dm_rd),
+    .dm_rd_half_i      (dm_rd_half),
+    .dm_rd_pos_i       (dm_rd_pos),
+    .dm_rd_diff_o      (dm_rd_diff),
+    .f2_valid_o        (f2_valid),
+    .f2_gamma_o        (f2_gamma),
+    .f2_first_o        (f2_first),
+    .f2_half_o         (f2_side.half),
+    .f2_pos_o          (f2_side.pos),
+    .f2_sub_end_o      (f2_side.sub_end),
+    .f2_window_last_o  (f2_side.window_last),
+    .f2_addr_o         (f2_side.addr),
+    .f2_intrinsic_o    (f2_side.intrinsic),
+    .f2_old_dec_o      (f2_side.old_dec),
+    .f2_swap_o         (f2_side.swap),
+    .f3_valid_i        (f3_valid),
+    .f3_window_last_i  (f3_side.window_last),
+    .alpha_end_o       (alpha_end),
+    .llr_valid_i       (llr_valid),
+    .llr_word_i        (llr_word),
+    .llr_addr_i        (llr_addr)
   );
 
   // BOUNDARY STORE
@@ -211,7 +169,6 @@ module gr_siso_window
   logic              final_valid;
   logic              final_half;
   metric_vec_t [1:0] final_beta;
-  logic              alpha_end_q;
   metric_vec_t       alpha;
 
   gr_bnd_store #(
@@ -233,7 +190,7 @@ module gr_siso_window
     .start_o         (start_vector),
     .save_i          (final_valid),
     .save_beta_i     (final_beta[final_half]),
-    .alpha_end_i     (alpha_end_q),
+    .alpha_end_i     (alpha_end),
     .alpha_end_beta_i(alpha),
     .alpha_end_o     (alpha_end_o),
     .beta_start_o    (beta_start_o)
@@ -241,20 +198,12 @@ module gr_siso_window
 
   // BACKWARD RECURSION
 
-  logic                            dm_wr;
-  logic                            dm_wr_half;
-  logic        [PosWidth-1:0]      dm_wr_pos;
-  metric_t     [         1:0][2:0] dm_wr_diff;
-  logic                            dm_rd;
-  logic                            dm_rd_half;
-  logic        [PosWidth-1:0]      dm_rd_pos;
-  metric_t     [         1:0][2:0] dm_rd_diff;
-  logic                            step_valid;
-  logic                            step_first;
-  logic                            step_half;
-  logic        [PosWidth-1:0]      step_pos;
-  metric_vec_t                     step_start;
-  metric_vec_t                     step_beta;
+  logic                       step_valid;
+  logic                       step_first;
+  logic                       step_half;
+  logic        [PosWidth-1:0] step_pos;
+  metric_vec_t                step_start;
+  metric_vec_t                step_beta;
 
   gr_bwd_proc #(
     .CFG(CFG)
@@ -263,12 +212,12 @@ module gr_siso_window
     .rst_ni       (rst_ni),
     .clear_i      (clear),
     .log_map_i    (cmd_i.log_map),
-    .valid_i      (b1_valid_q),
+    .valid_i      (b1_valid),
     .gamma_i      (b1_gamma),
-    .first_i      (b1_first_q),
-    .last_i       (b1_last_q),
-    .half_i       (b1_half_q),
-    .pos_i        (b1_pos_q),
+    .first_i      (b1_first),
+    .last_i       (b1_last),
+    .half_i       (b1_half),
+    .pos_i        (b1_pos),
     .start_i      (start_vector),
     .dm_wr_o      (dm_wr),
     .dm_half_o    (dm_wr_half),
@@ -285,93 +234,11 @@ module gr_siso_window
     .final_beta_o (final_beta)
   );
 
-  gr_dm_mem u_dm (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .clear_i  (clear),
-    .wr_i     (dm_wr),
-    .wr_half_i(dm_wr_half),
-    .wr_pos_i (dm_wr_pos),
-    .wr_diff_i(dm_wr_diff),
-    .rd_i     (dm_rd),
-    .rd_half_i(dm_rd_half),
-    .rd_pos_i (dm_rd_pos),
-    .rd_diff_o(dm_rd_diff)
-  );
-
-  // FORWARD BRANCH METRICS
-
-  logic                            f1_valid_q;
-  logic                            f1_first_q;
-  logic                            f1_half_q;
-  logic        [PosWidth-1:0]      f1_pos_q;
-  logic                            f1_sub_end_q;
-  logic                            f1_window_last_q;
-  logic                            f2_valid_q;
-  logic                            f2_first_q;
-  logic                            f2_half_q;
-  logic        [PosWidth-1:0]      f2_pos_q;
-  logic                            f2_sub_end_q;
-  logic                            f2_window_last_q;
-  swin_entry_t                     f2_entry_q;
-  logic                            f2_swap;
-  gamma_t      [         3:0][3:0] f2_gamma;
-  fwd_side_t                       f2_side;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f1_valid_q <= 1'b0;
-      f2_valid_q <= 1'b0;
-    end else begin
-      f1_valid_q <= fwd_issue && !clear;
-      f2_valid_q <= f1_valid_q && !clear;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fwd_issue) begin
-      f1_first_q       <= fwd_first;
-      f1_half_q        <= fwd_half;
-      f1_pos_q         <= fwd_pos;
-      f1_sub_end_q     <= fwd_sub_end;
-      f1_window_last_q <= fwd_window_last;
-    end
-    if (f1_valid_q) begin
-      f2_first_q       <= f1_first_q;
-      f2_half_q        <= f1_half_q;
-      f2_pos_q         <= f1_pos_q;
-      f2_sub_end_q     <= f1_sub_end_q;
-      f2_window_last_q <= f1_window_last_q;
-      f2_entry_q       <= swin_rd_entry;
-    end
-  end
-
-  assign f2_swap = cmd_i.interleaved && !f2_pos_q[0];
-  assign f2_side.addr = f2_entry_q.addr;
-  assign f2_side.swap = f2_swap;
-  assign f2_side.sub_end = f2_sub_end_q;
-  assign f2_side.window_last = f2_window_last_q;
-  assign f2_side.half = f2_half_q;
-  assign f2_side.pos = f2_pos_q;
-
-  gr_bmu u_fwd_bmu (
-    .word_i       (f2_entry_q.word),
-    .couple_i     (f2_entry_q.couple),
-    .interleaved_i(cmd_i.interleaved),
-    .swap_i       (f2_swap),
-    .zero_word_i  (cmd_i.first_half),
-    .gamma_o      (f2_gamma),
-    .intrinsic_o  (f2_side.intrinsic),
-    .old_dec_o    (f2_side.old_dec)
-  );
-
   // FORWARD RECURSION AND TRACEBACK
 
-  logic                   f3_valid;
   metric_vec_t            f3_beta;
   metric_t     [1:0][3:0] f3_sum;
   gamma_t      [3:0][3:0] f3_gamma;
-  fwd_side_t              f3_side;
   metric_t     [1:0][1:0] tb_start;
 
   for (genvar half = 0; half < 2; half++) begin : g_tb_start
@@ -388,11 +255,11 @@ module gr_siso_window
     .log_map_i   (cmd_i.log_map),
     .alpha_load_i(half_start),
     .alpha_init_i(alpha_init),
-    .valid_i     (f2_valid_q),
+    .valid_i     (f2_valid),
     .gamma_i     (f2_gamma),
-    .first_i     (f2_first_q),
-    .half_i      (f2_half_q),
-    .pos_i       (f2_pos_q),
+    .first_i     (f2_first),
+    .half_i      (f2_side.half),
+    .pos_i       (f2_side.pos),
     .side_i      (f2_side),
     .start_beta_i(tb_start),
     .dm_rd_o     (dm_rd),
@@ -407,21 +274,9 @@ module gr_siso_window
     .side_o      (f3_side)
   );
 
-  // Alpha after the window's last couple is in the register one cycle later.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alpha_end_q <= 1'b0;
-    end else begin
-      alpha_end_q <= f3_valid && f3_side.window_last && !clear;
-    end
-  end
-
   // LLR AND EXTRINSIC
 
-  logic            llr_valid;
-  ext_word_t       llr_word;
-  logic      [1:0] llr_dec;
-  bo_addr_t        llr_addr;
+  logic [1:0] llr_dec;
 
   gr_llr #(
     .CFG   (CFG),
@@ -453,64 +308,9 @@ module gr_siso_window
     .crc_o          (rsp_o.crc)
   );
 
-  // WRITE QUEUE
-
-  // The sequencer reserves a slot for every couple it issues to the forward pass, so the
-  // queue never refuses the LLR unit and the pipeline needs no stall.
-  typedef logic [OutPtrWidth-1:0] out_ptr_t;
-
-  ext_wr_req_t out_q[OutDepth];
-  out_ptr_t    out_wr_ptr_q;
-  out_ptr_t    out_rd_ptr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_wr_ptr_q <= '0;
-      out_rd_ptr_q <= '0;
-    end else if (clear || half_start) begin
-      out_wr_ptr_q <= '0;
-      out_rd_ptr_q <= '0;
-    end else begin
-      if (llr_valid) out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
-      if (wr_accept) out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (llr_valid) out_q[out_wr_ptr_q[OutPtrWidth-2:0]] <= '{addr: llr_addr, word: llr_word};
-  end
-
-  assign ext_wr_valid_o = out_wr_ptr_q != out_rd_ptr_q;
-  assign ext_wr_req_o = out_q[out_rd_ptr_q[OutPtrWidth-2:0]];
-  assign wr_accept = ext_wr_valid_o && ext_wr_ready_i;
-
   // ASSERTIONS
 
 `ifndef SYNTHESIS
-  out_ptr_t out_level;
-
-  assign out_level = out_wr_ptr_q - out_rd_ptr_q;
-
-  a_win_out_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_level <= out_ptr_t'(OutDepth))
-  else $error("write queue beyond %0d entries", OutDepth);
-
-  a_win_out_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      llr_valid && !clear |-> out_level < out_ptr_t'(OutDepth) || wr_accept)
-  else $error("write queue overflow");
-
-  a_win_wr_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ext_wr_valid_o && !ext_wr_ready_i && !clear |=> ext_wr_valid_o && $stable(
-      ext_wr_req_o
-  ))
-  else $error("exchange write withdrawn before it was taken");
-
-  a_win_done_drained :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !ext_wr_valid_o && !llr_valid)
-  else $error("half done with writes pending");
-
   a_win_decision_in_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) llr_valid |-> llr_dec == llr_word.dec)
   else $error("decision differs from the word written");

@@ -32,6 +32,7 @@ rtl/gr_fwd_proc.sv
 rtl/gr_llr.sv
 rtl/gr_bnd_store.sv
 rtl/gr_siso_seq.sv
+rtl/gr_siso_ctrl.sv
 rtl/gr_siso_window.sv
 rtl/gr_ext_xbar.sv
 rtl/gr_dec_mem.sv

@@ -37,6 +37,7 @@ UNIT_TESTS = {
     "gr_swin_buf": SISO,
     "gr_bnd_store": SISO,
     "gr_siso_seq": SISO,
+    "gr_siso_ctrl": SISO,
     "gr_siso_window": SISO,
     "gr_acs_r2x2": ACS,
     "gr_tb_unit": ACS,

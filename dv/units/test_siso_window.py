@@ -33,6 +33,7 @@ RTL_SOURCES = [
     "rtl/gr_llr.sv",
     "rtl/gr_bnd_store.sv",
     "rtl/gr_siso_seq.sv",
+    "rtl/gr_siso_ctrl.sv",
     "rtl/gr_siso_window.sv",
 ]
 TB_SOURCES = ["dv/units/tb/tb_siso_window.sv"]
