@@ -101,11 +101,15 @@ test_gw_control     ring registers, refused CTX_PUSH, rejected and K = 0
                     reset with transactions in flight
 test_gw_perf        throughput and latency of the gateway build against the
                     targets
-test_gw_small       the gateway built with two windows: eight of the tests above
-                    and input read errors, for short mutant builds
+test_gw_small       the gateway built with two windows: every test above except
+                    throughput and latency, and input read errors, for short
+                    mutant builds
 ==================  ================================================================
 
-The gateway tests attach the AXI port to a memory model built on cocotbext-axi.
+The gateway tests take the window count from the testbench and check it in
+the BUILD register. They size their jobs to it, so the same tests run at 16
+and at two windows.
+They attach the AXI port to a memory model built on cocotbext-axi.
 It answers reads after a fixed or random latency, interleaves the beats of the
 two read IDs, stalls every channel at random and returns SLVERR or DECERR for
 chosen address ranges. The throughput figure is the longest interval between
@@ -386,9 +390,8 @@ the tree under ``build/mutants`` and runs the test named in its row.
 The write side of the DMA runs ``test_dma_wr``. The read side and
 ``gr_dma`` have no unit test, so their rows run ``test_gw_small``, which
 builds the gateway with two windows to keep each mutant build short. It
-runs eight of the gateway tests at that size, where jobs wider than two
-windows are rejected as the model predicts, and a test of input read
-errors of its own.
+runs the gateway tests at that size, apart from throughput and latency, and
+a test of input read errors of its own.
 
 ============  =================================================
 result        rows
@@ -410,3 +413,19 @@ nothing changes at the ports. The test watches that internal stream and
 checks the rule of the microarchitecture specification (Gateway DMA,
 section Input reads) that the flag marks a length under K, which kills
 M37.
+
+Gate-level check
+----------------
+
+``make gate`` synthesizes a build through the flow at one window (the lint
+wrappers ``gr_lint_payload`` and ``gr_lint_gateway`` with ``Windows = 1``)
+and runs ``dv/gate/test_gate.py`` on the netlist in Icarus, with the PDK's
+standard-cell and SRAM models and without timing. Every flop starts at X,
+and the test first checks that the outputs are X before reset. From the
+first clock edge after reset is released, valid, ready, PREADY, PSLVERR, the
+interrupt and, in the gateway, every AXI valid and ready output must be
+known. The test then decodes one job (N = 48, two iterations, log-MAP,
+CRC-16, one window, in the gateway through a four-entry descriptor ring) and
+compares the decoded bits and the status with the model. Exchange words are
+not visible at the netlist's ports and are not checked. The target runs
+outside CI.
