@@ -421,7 +421,8 @@ Gate-level check
 wrappers ``gr_lint_payload`` and ``gr_lint_gateway`` with ``Windows = 1``)
 and runs ``dv/gate/test_gate.py`` on the netlist in Icarus, with the PDK's
 standard-cell and SRAM models and without timing. Every flop starts at X,
-and the test first checks that the outputs are X before reset. From the
+and the test first checks that a control output is X before reset, so the
+run really starts from X. From the
 first clock edge after reset is released, valid, ready, PREADY, PSLVERR, the
 interrupt and, in the gateway, every AXI valid and ready output must be
 known. The test then decodes one job (N = 48, two iterations, log-MAP,
