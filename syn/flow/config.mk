@@ -45,6 +45,12 @@ export CORE_UTILIZATION ?= 40
 ifeq ($(DESIGN_NAME),gr_bnd_store)
 export CORE_UTILIZATION = 20
 endif
+# The incremental global route after the repair stops with a router error on this unit
+# (GRT-0183, heap underflow in 3D maze routing), so it skips the repair after global routing.
+# Repair after CTS and the timing of the final report still apply.
+ifeq ($(DESIGN_NAME),gr_siso_ctrl)
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
 # Units laid out alone have far more ports than a block of their size, so pins sit one track apart.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
