@@ -465,7 +465,7 @@ Observation points
 ------------------
 
 For verification the decoder core exposes, as plain internal signals of
-``gr_ctc_core`` (instance ``u_core`` of either top):
+``gr_ctc_core`` (instance ``u_engine.u_core`` of either top):
 
 ==================  ===================================================
 signal              meaning

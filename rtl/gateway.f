@@ -41,6 +41,7 @@ rtl/gr_crc_combine.sv
 rtl/gr_iter_ctrl.sv
 rtl/gr_ctc_core.sv
 rtl/gr_out_stage.sv
+rtl/gr_ctc_engine.sv
 rtl/gr_dma_rd_port.sv
 rtl/gr_dma_wr_port.sv
 rtl/gr_dma_desc.sv

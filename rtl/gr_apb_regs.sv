@@ -7,6 +7,7 @@ module gr_apb_regs #(
 ) (
   input  logic                                              clk_i,
   input  logic                                              rst_ni,
+  input  logic                                              ready_i,
   // APB4 slave
   input  logic                                              psel_i,
   input  logic                                              penable_i,
@@ -117,7 +118,7 @@ module gr_apb_regs #(
   logic  unused_prot;
 
   assign unused_prot = ^pprot_i;
-  assign pready_o    = rst_ni;
+  assign pready_o    = ready_i;
   assign access      = psel_i && penable_i && pready_o;
   assign write       = access && pwrite_i;
   assign read        = access && !pwrite_i;

@@ -41,6 +41,7 @@ rtl/gr_crc_combine.sv
 rtl/gr_iter_ctrl.sv
 rtl/gr_ctc_core.sv
 rtl/gr_out_stage.sv
+rtl/gr_ctc_engine.sv
 rtl/gr_enc_core.sv
 rtl/gr_encoder.sv
 rtl/gr_ctc_payload.sv

@@ -10,6 +10,6 @@ lint_off -rule UNUSEDPARAM -file "*/gr_ctc_pkg.sv"
 // The code functions take the whole configuration and read only its tap fields.
 lint_off -rule UNUSEDSIGNAL -file "*/gr_ctc_pkg.sv" -match "*function variable*'cfg'*"
 
-// PREADY is driven by the synchronized reset, so Verilator names that net after the port. The
-// disable iff of every unit's assertions samples it next to its use as the units' reset.
-lint_off -rule SYNCASYNCNET -file "*" -match "*'pready_o'"
+// The synchronized reset takes the name of the synchronizer's last stage. The disable iff of
+// every unit's assertions samples it next to its use as the units' reset.
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_rst_sync.sync_q'"

@@ -132,15 +132,16 @@ module tb_gateway
 
   // OBSERVATION POINTS
 
-  assign obs_half   = u_dut.u_core.obs_half;
+  assign obs_half   = u_dut.u_engine.u_core.obs_half;
 
   assign obs_wr_any = |obs_wr_valid;
 
   for (genvar w = 0; w < Windows; w++) begin : g_obs
-    assign obs_wr_valid[w] = u_dut.u_core.obs_wr_valid[w];
-    assign obs_wr_bank[w*BankWidth+:BankWidth] = u_dut.u_core.obs_wr_bank[w];
-    assign obs_wr_offset[w*CoupleWidth+:CoupleWidth] = u_dut.u_core.obs_wr_offset[w];
-    assign obs_wr_word[w*$bits(ext_word_t)+:$bits(ext_word_t)] = u_dut.u_core.obs_wr_word[w];
+    assign obs_wr_valid[w] = u_dut.u_engine.u_core.obs_wr_valid[w];
+    assign obs_wr_bank[w*BankWidth+:BankWidth] = u_dut.u_engine.u_core.obs_wr_bank[w];
+    assign obs_wr_offset[w*CoupleWidth+:CoupleWidth] = u_dut.u_engine.u_core.obs_wr_offset[w];
+    assign obs_wr_word[w*$bits(ext_word_t)+:$bits(ext_word_t)] =
+        u_dut.u_engine.u_core.obs_wr_word[w];
   end
 
   // ASSERTIONS

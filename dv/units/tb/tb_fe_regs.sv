@@ -58,11 +58,14 @@ module tb_fe_regs
   logic                  ring_reset;
   logic                  quiesce;
 
+  // The reset synchronizer releases PREADY and the reset on the same edge, so one input drives
+  // both here.
   gr_apb_regs #(
     .CFG(Cfg)
   ) u_regs (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .ready_i           (rst_ni),
     .psel_i            (apb_psel),
     .penable_i         (apb_penable),
     .pwrite_i          (apb_pwrite),

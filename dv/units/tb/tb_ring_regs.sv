@@ -41,12 +41,14 @@ module tb_ring_regs
   logic abort;
   logic unused_push;
 
-  // The gateway top refuses every CTX_PUSH, so the queue's ready is tied low as there.
+  // The gateway top refuses every CTX_PUSH, so the queue's ready is tied low as there. PREADY
+  // is released with the reset, as by the reset synchronizer.
   gr_apb_regs #(
     .CFG(Cfg)
   ) u_regs (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .ready_i           (rst_ni),
     .psel_i            (apb_psel),
     .penable_i         (apb_penable),
     .pwrite_i          (apb_pwrite),
