@@ -1,8 +1,11 @@
 Microarchitecture
 =================
 
-Both tops wrap one decoder core, ``gr_ctc_core``, with their own front and
-back ends. A job moves through three stages in push order and each stage
+Both tops hold one ``gr_ctc_engine``, which contains the reset synchronizer,
+the register file, the context queue, job setup, the loader, the input
+memory, the decoder core ``gr_ctc_core`` and the output stage. The payload
+top adds the AXI4-Stream ports and the encoder, and the gateway top adds the
+DMA. A job moves through three stages in push order and each stage
 holds its own registered copy of the job record (``gr_ctc_pkg::job_t``),
 latched at handoff. Every handoff is a valid/ready pair carrying a record.
 Jobs that are rejected, retired or dropped travel through every stage as
@@ -27,6 +30,10 @@ Units
 ==================  ========================================================
 module              role
 ==================  ========================================================
+gr_ctc_engine       the units shared by both builds and their wiring, jobs
+                    from CTX_PUSH or from the DMA by ``CFG.has_dma``
+gr_rst_sync         reset synchronizer, with PREADY from a flop of its own
+                    so the reset tree does not reach the APB port
 gr_apb_regs         APB4 slave, context registers and push, status pop,
                     interrupt, counters
 gr_ctx_queue        64-entry context queue in a RAM wrapper, pending-tag
@@ -259,7 +266,8 @@ a read port and a write port.
 ==================  ========================================================
 module              role
 ==================  ========================================================
-gr_dma              slot table, QUIESCE latch, idle, instances below
+gr_dma              QUIESCE latch, idle, instances below
+gr_dma_slots        slot table in flops, one write and three read ports
 gr_dma_desc         descriptor fetch, slot allocation, job push, RING_TAIL,
                     DESC_ERROR
 gr_dma_rd           input reads and the soft stream to the loader
