@@ -419,7 +419,7 @@ Gate-level check
 
 ``make gate`` synthesizes a build through the flow at one window (the lint
 wrappers ``gr_lint_payload`` and ``gr_lint_gateway`` with ``Windows = 1``)
-and runs ``dv/gate/test_gate.py`` on the netlist in Icarus, with the PDK's
+and runs ``dv/gate/gate_checks.py`` on the netlist in Icarus, with the PDK's
 standard-cell and SRAM models and without timing. Every flop starts at X,
 and the test first checks that a control output is X before reset, so the
 run really starts from X. From the

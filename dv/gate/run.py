@@ -49,7 +49,7 @@ def main():
     runner.build(sources=[netlist, *files, ROOT / "dv" / "gate" / f"{toplevel}.sv"],
                  hdl_toplevel=toplevel, build_args=["-gno-specify"], build_dir=build_dir,
                  timescale=("1ns", "1ps"))
-    results = runner.test(test_module="test_gate", hdl_toplevel=toplevel, testcase=testcase,
+    results = runner.test(test_module="gate_checks", hdl_toplevel=toplevel, testcase=testcase,
                           build_dir=build_dir, test_dir=build_dir, seed=1,
                           extra_env={"GR_GATE_WINDOWS": str(args.windows)})
     count, failed = get_results(results)
