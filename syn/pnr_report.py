@@ -29,7 +29,7 @@ def read_json(path):
         raise ReportError(f"{path}: {error}") from error
 
 
-def read_checks(path):
+def read_checks(path, final):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     slack = {}
@@ -47,39 +47,45 @@ def read_checks(path):
         for delay in ("max", "min"):
             if (corner, delay) not in slack:
                 raise ReportError(f"{path}: no {corner} {delay} slack")
-    if open_nets is None:
+    if final and open_nets is None:
         raise ReportError(f"{path}: no OPEN_NETS line")
     return slack, open_nets
 
 
-def unit_figures(flow_root, unit):
+def unit_figures(flow_root, unit, stage):
     top, _, config = unit.partition(":")
     variant = "gateway" if config == "gateway" else "base"
     logs = flow_root / top / "logs" / PLATFORM / top / variant
     reports = flow_root / top / "reports" / PLATFORM / top / variant
+    figures = {"unit": top, "config": config or "payload"}
+
+    if stage == "grt":
+        grt_path = logs / "5_1_grt.json"
+        grt = read_json(grt_path)
+        figures["slack"], _ = read_checks(reports / "corner_slack_grt.rpt", final=False)
+        for key, name in (("cells", "count__stdcell"), ("macros", "count__macros"),
+                          ("area", "area")):
+            figures[key] = metric(grt, f"globalroute__design__instance__{name}", grt_path)
+        figures["drc"] = figures["open"] = None
+        return figures
 
     route_path = logs / "5_2_route.json"
     final_path = logs / "6_report.json"
     route = read_json(route_path)
     final = read_json(final_path)
-    slack, open_nets = read_checks(reports / "corner_slack_final.rpt")
-
-    return {
-        "unit": top,
-        "config": config or "payload",
-        "cells": metric(final, "finish__design__instance__count__stdcell", final_path),
-        "macros": metric(final, "finish__design__instance__count__macros", final_path),
-        "area": metric(final, "finish__design__instance__area", final_path),
-        "drc": metric(route, "detailedroute__route__drc_errors", route_path),
-        "open": open_nets,
-        "slack": slack,
-    }
+    figures["slack"], figures["open"] = read_checks(reports / "corner_slack_final.rpt", final=True)
+    for key, name in (("cells", "count__stdcell"), ("macros", "count__macros"), ("area", "area")):
+        figures[key] = metric(final, f"finish__design__instance__{name}", final_path)
+    figures["drc"] = metric(route, "detailedroute__route__drc_errors", route_path)
+    return figures
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="+", help="TOP or TOP:gateway")
     parser.add_argument("--flow-root", type=Path, default=Path("build/flow"))
+    parser.add_argument("--stage", choices=("final", "grt"), default="final",
+                        help="grt reads the reports after global routing, with no DRC count")
     args = parser.parse_args()
 
     header = ("unit", "config", "cells", "macros", "area um2", "setup slow", "setup fast",
@@ -89,18 +95,21 @@ def main():
     failed = False
     for unit in args.units:
         try:
-            figures = unit_figures(args.flow_root, unit)
+            figures = unit_figures(args.flow_root, unit, args.stage)
         except ReportError as error:
             print(f"| {unit} | error: {error} |")
             failed = True
             continue
         slack = figures["slack"]
-        clean = (min(slack.values()) >= 0.0 and figures["drc"] == 0 and figures["open"] == 0)
+        routed = args.stage == "grt" or (figures["drc"] == 0 and figures["open"] == 0)
+        clean = min(slack.values()) >= 0.0 and routed
         failed |= not clean
         row = (figures["unit"], figures["config"], f"{figures['cells']:,}", str(figures["macros"]),
                f"{figures['area']:,.0f}", f"{slack[('slow', 'max')]:+.3f}",
                f"{slack[('fast', 'max')]:+.3f}", f"{slack[('slow', 'min')]:+.3f}",
-               f"{slack[('fast', 'min')]:+.3f}", str(figures["drc"]), str(figures["open"]),
+               f"{slack[('fast', 'min')]:+.3f}",
+               "-" if figures["drc"] is None else str(figures["drc"]),
+               "-" if figures["open"] is None else str(figures["open"]),
                "pass" if clean else "FAIL")
         print("| " + " | ".join(row) + " |")
     return 1 if failed else 0
