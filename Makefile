@@ -111,8 +111,12 @@ pnr-units:
 	done
 	$(MAKE) pnr-report
 
+# PNR_STAGE=grt reports the figures after global routing.
+PNR_STAGE ?= final
+
 pnr-report:
-	python3 syn/pnr_report.py $(PNR_UNITS) $(addsuffix :gateway,$(PNR_GATEWAY_UNITS))
+	python3 syn/pnr_report.py --stage $(PNR_STAGE) $(PNR_UNITS) \
+	  $(addsuffix :gateway,$(PNR_GATEWAY_UNITS))
 
 # Slack by corner of a finished layout that was run without the final-report hook
 pnr-slack:
