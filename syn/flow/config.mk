@@ -41,20 +41,26 @@ export GR_FLOW_DIR
 
 # Floorplan, placement and timing repair
 export CORE_UTILIZATION ?= 40
-# The boundary store's two macros are wider than its square die at 40 %.
-ifeq ($(DESIGN_NAME),gr_bnd_store)
+# Units that are mostly macros: at 40 % the boundary store's macros are wider than its die,
+# and macro placement finds no tiling for the memories' banks.
+ifneq ($(filter gr_bnd_store gr_input_mem gr_ext_mem gr_dec_mem,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 20
 endif
-# The incremental global route after the repair stops with a router error on this unit
-# (GRT-0183, heap underflow in 3D maze routing), so it skips the repair after global routing.
-# Repair after CTS and the timing of the final report still apply.
+# At 40 % the incremental global route of the sequencer unit, after its repair, stops with a
+# router error (GRT-0183, heap underflow in 3D maze routing).
 ifeq ($(DESIGN_NAME),gr_siso_ctrl)
-export SKIP_INCREMENTAL_REPAIR = 1
+export CORE_UTILIZATION = 30
 endif
 # Units laid out alone have far more ports than a block of their size, so pins sit one track apart.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
+# Every bit of the iteration controller's job record leaves through a register and an output
+# port. At 0.2 ns their hold repair needs more buffers than the 20 % of instances that the
+# resizer allows and stops, so this unit repairs to 0.1 ns.
+ifeq ($(DESIGN_NAME),gr_iter_ctrl)
+export HOLD_SLACK_MARGIN = 0.1
+endif
 export TNS_END_PERCENT = 100
 
 # Setup and hold slack by corner after global routing and in the final report
