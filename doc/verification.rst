@@ -231,25 +231,31 @@ not. This affects ``max_star_lut`` in the package, ``couple_step`` and
 excluded and stay in the figures as misses.
 
 The last run gave the figures below. Every other file of ``rtl/`` reaches
-100 % of lines and branches, apart from ``gr_acs_array``, ``gr_ext_mem`` and
-``gr_ctc_payload``, which hold only instances and continuous assignments and
+100 % of lines and branches, apart from ``gr_acs_array``, ``gr_ctc_engine``,
+``gr_ctc_gateway``, ``gr_ctc_payload``, ``gr_ext_mem`` and
+``gr_siso_window``, which hold only instances and continuous assignments and
 have no coverage points.
 
 ==============  ===============  ===============  ====================================
 file            lines            branches         missed
 ==============  ===============  ===============  ====================================
-gr_ctc_pkg.sv   17/24 (70.8 %)   0/7 (0.0 %)      ``max_star_lut`` arms (return)
+gr_ctc_pkg.sv   25/32 (78.1 %)   0/7 (0.0 %)      ``max_star_lut`` arms (return)
 gr_encoder.sv   79/83 (95.2 %)   32/38 (84.2 %)   ``couple_step`` and ``wrap_add``
                                                   arms (return)
-gr_llr.sv       139/139 (100 %)  47/49 (95.9 %)   ``sat10`` arms (return)
-gr_apb_regs.sv  130/130 (100 %)  56/58 (96.6 %)   ``RING_TAIL`` and ``DESC_ERROR``
-                                                  reads, gateway build only
-total           1997/2008        969/986
-                (99.5 %)         (98.3 %)
+gr_llr.sv       133/133 (100 %)  33/35 (94.3 %)   ``sat10`` arms (return)
+gr_dma_desc.sv  84/86 (97.7 %)   43/46 (93.5 %)   ``default`` arms of the fetch state
+                                                  machine and of its state decode
+gr_dma_rd.sv    122/125 (97.6 %) 58/60 (96.7 %)   a job start while one job runs and
+                                                  the next slot is free: the second
+                                                  job slot of the reader is never
+                                                  filled
+total           2445/2461        1160/1180
+                (99.3 %)         (98.3 %)
 ==============  ===============  ===============  ====================================
 
-All 16 cover points were hit. The rarest were C8 (18 aborts in decode), C13
-(20 aborts while loading) and C3 (22 flushes).
+All 16 cover points were hit. The rarest were C15 (31 illegal jobs found
+after the engines), C13 (42 aborts while loading) and C8 (71 aborts in
+decode).
 
 Cover points
 ~~~~~~~~~~~~

@@ -55,10 +55,10 @@ endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
-# Every bit of the iteration controller's job record leaves through a register and an output
-# port. At 0.2 ns their hold repair needs more buffers than the 20 % of instances that the
-# resizer allows and stops, so this unit repairs to 0.1 ns.
-ifeq ($(DESIGN_NAME),gr_iter_ctrl)
+# Every bit of the job record of the iteration controller and the output stage leaves through
+# a register and an output port. At 0.2 ns their hold repair needs more buffers than the 20 %
+# of instances that the resizer allows and stops, so these units repair to 0.1 ns.
+ifneq ($(filter gr_iter_ctrl gr_out_stage,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 0.1
 endif
 export TNS_END_PERCENT = 100
