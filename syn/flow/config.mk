@@ -46,11 +46,6 @@ export CORE_UTILIZATION ?= 40
 ifneq ($(filter gr_bnd_store gr_input_mem gr_ext_mem gr_dec_mem,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 20
 endif
-# At 40 % the incremental global route of the sequencer unit, after its repair, stops with a
-# router error (GRT-0183, heap underflow in 3D maze routing).
-ifeq ($(DESIGN_NAME),gr_siso_ctrl)
-export CORE_UTILIZATION = 30
-endif
 # Units laid out alone have far more ports than a block of their size, so pins sit one track apart.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
