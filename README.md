@@ -123,7 +123,7 @@ minutes on 8 cores.
 | gateway build, W = 16, synthesis | not repeated for this release (see known issues); the last run, before the decision memory moved to macros, gave 1,801,105 cells (245 SRAM macros), 37.48 mm2, 60.3 min, 4.4 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), no net taken as ideal | no negative slack | `make synth-timing` |
 | setup slack before placement, slow corner, gateway build | not repeated for this release (see known issues); the last run gave -8.43 ns in the flop-based decision-memory read, which is now one macro a bank | no negative slack | `make synth-timing TOP=gr_ctc_gateway` |
-| layout by unit, both builds | 12 of 31 units through global routing with positive setup and hold slack at both corners (README, Layout); detailed routing not finished, `gr_siso_ctrl` and `gr_ctx_queue` stop in global routing (known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
+| layout by unit, both builds | 15 of 31 units through global routing with positive setup and hold slack at both corners (README, Layout); detailed routing not finished, `gr_siso_ctrl` and `gr_ctx_queue` stop in global routing (known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,332 cells, 36 macros), from X in Icarus | control outputs known from the first edge after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 157 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (208,006 cells, 32 macros), from X in Icarus | control outputs known from the first edge after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 232 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.3% lines, 98.3% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
@@ -191,7 +191,10 @@ any unit (known issues), so the table has no DRC or open-net figures.
 | `gr_job_setup` | payload | 14,172 | 0 | 186,829 | +5.826 | +8.854 | +0.394 | +0.202 |
 | `gr_depuncture` | payload | 23,115 | 0 | 324,565 | +1.822 | +4.392 | +0.426 | +0.200 |
 | `gr_dma_rd` | gateway | 33,320 | 0 | 509,901 | +2.334 | +5.572 | +0.485 | +0.203 |
+| `gr_encoder` | payload | 8,302 | 4 | 491,481 | +5.715 | +8.808 | +0.256 | +0.206 |
+| `gr_out_stage` | payload | 7,611 | 0 | 115,390 | +1.753 | +7.044 | +0.101 | +0.100 |
 | `gr_dma_wr` | gateway | 35,487 | 0 | 547,978 | +2.308 | +5.527 | +0.553 | +0.215 |
+| `gr_dma_desc` | gateway | 3,063 | 0 | 46,683 | +3.560 | +4.995 | +0.202 | +0.218 |
 
 Slack in ns. The other units of `PNR_UNITS` and `PNR_GATEWAY_UNITS` have no
 figures yet (known issues).
@@ -213,8 +216,11 @@ figures yet (known issues).
   the pin spacing of one track that units laid out alone need for their
   ports. This is the second attempt at the layout (the first stopped after
   global routing), and the best figures are those after global routing.
-- Of the 31 units, 12 have figures. `gr_siso_ctrl` and `gr_ctx_queue`
-  stop in global routing: the incremental route after the repair ends with
+- Of the 31 units, 15 have figures. The two DMA ports stop in the hold
+  repair after clock tree synthesis, which needs more buffers than the
+  resizer's limit of 20 % of the instances (their many registered outputs,
+  as in `gr_iter_ctrl` and `gr_out_stage`, which repair to 0.1 ns).
+  `gr_siso_ctrl` and `gr_ctx_queue` stop in global routing: the incremental route after the repair ends with
   a router error (GRT-0183, heap underflow in 3D maze routing), and
   `gr_siso_ctrl` at 30 % utilization ends with congestion instead. Its best
   run, with the repair after global routing skipped, finished global routing
@@ -223,10 +229,9 @@ figures yet (known issues).
   the forward recursion puts across two port budgets) and -0.44 ns hold
   (input ports to the difference-metric macros, which that repair would
   have buffered). The gateway-configuration variants of the shared units
-  and the remaining memory and DMA units (`gr_encoder`, `gr_out_stage`,
-  `gr_input_mem`, `gr_ext_mem`, `gr_dec_mem`, `gr_dma_desc`,
-  `gr_dma_status`, `gr_dma_slots` and the DMA ports) were still in the flow
-  or not started when this release was cut.
+  and the remaining memory and DMA units (`gr_input_mem`, `gr_ext_mem`,
+  `gr_dec_mem`, `gr_dma_status`, `gr_dma_slots`) were still in the flow or
+  not started when this release was cut.
 - No build has been laid out whole or hierarchically. The glue at the
   levels that hold windows (the window level, 363 cells, `gr_ctc_core`'s own
   boundary exchange and command logic, `gr_ctc_engine`) is not laid out
