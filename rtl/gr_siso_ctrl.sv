@@ -182,6 +182,23 @@ module gr_siso_ctrl
     .rd_entry_o(swin_rd_entry)
   );
 
+  // HALF COMMAND
+
+  // Both branch metric units take the half's mode from flops loaded when the start is taken, so
+  // no path runs from the command inputs through the units to the gamma outputs.
+  logic interleaved_q;
+  logic first_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interleaved_q <= 1'b0;
+      first_half_q  <= 1'b0;
+    end else if (half_start_o) begin
+      interleaved_q <= interleaved_i;
+      first_half_q  <= first_half_i;
+    end
+  end
+
   // BACKWARD BRANCH METRICS
 
   logic                      b1_valid_q;
@@ -215,9 +232,9 @@ module gr_siso_ctrl
   gr_bmu u_bwd_bmu (
     .word_i       (b1_word_q),
     .couple_i     (b1_couple_q),
-    .interleaved_i(interleaved_i),
-    .swap_i       (interleaved_i && !b1_pos_q[0]),
-    .zero_word_i  (first_half_i),
+    .interleaved_i(interleaved_q),
+    .swap_i       (interleaved_q && !b1_pos_q[0]),
+    .zero_word_i  (first_half_q),
     .gamma_o      (b1_gamma_o),
     .intrinsic_o  (b1_unused_intrinsic),
     .old_dec_o    (b1_unused_dec)
@@ -290,14 +307,14 @@ module gr_siso_ctrl
     end
   end
 
-  assign f2_swap = interleaved_i && !f2_pos_q[0];
+  assign f2_swap = interleaved_q && !f2_pos_q[0];
 
   gr_bmu u_fwd_bmu (
     .word_i       (f2_entry_q.word),
     .couple_i     (f2_entry_q.couple),
-    .interleaved_i(interleaved_i),
+    .interleaved_i(interleaved_q),
     .swap_i       (f2_swap),
-    .zero_word_i  (first_half_i),
+    .zero_word_i  (first_half_q),
     .gamma_o      (f2_gamma_o),
     .intrinsic_o  (f2_intrinsic_o),
     .old_dec_o    (f2_old_dec_o)

@@ -82,6 +82,9 @@ EOF
   fi
   echo "$result" > "$dir/result"
   echo "$((SECONDS - start))" > "$dir/seconds"
+
+  # The row's simulation builds are not read again, and all of them together fill gigabytes.
+  rm -rf "$dir/build"
   echo "$id: $result ($((SECONDS - start)) s)"
 }
 export -f run_row

@@ -47,13 +47,14 @@ ifneq ($(filter gr_bnd_store gr_input_mem gr_ext_mem gr_dec_mem,$(DESIGN_NAME)),
 export CORE_UTILIZATION = 20
 endif
 # Units laid out alone have far more ports than a block of their size, so pins sit one track apart.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
 # Every bit of the job record of the iteration controller and the output stage leaves through
-# a register and an output port. At 0.2 ns their hold repair needs more buffers than the 20 %
-# of instances that the resizer allows and stops, so these units repair to 0.1 ns.
-ifneq ($(filter gr_iter_ctrl gr_out_stage,$(DESIGN_NAME)),)
+# a register and an output port, and the AXI ports register every bus input. At 0.2 ns their hold
+# repair needs more buffers than the 20 % of instances that the resizer allows and stops, so
+# these units repair to 0.1 ns.
+ifneq ($(filter gr_iter_ctrl gr_out_stage gr_dma_rd_port gr_dma_wr_port,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 0.1
 endif
 export TNS_END_PERCENT = 100
