@@ -331,6 +331,10 @@ The loader raises ``load_req_valid`` with the tag and K of its head job
 while that job is armed (pairing rule 1). ``gr_dma_rd`` keeps a started bit
 per slot, so a request that stays high until the first beat arrives starts
 the job's read once. The bit is cleared when the slot is allocated again.
+The reader holds one job at a time. The loader raises its next request only
+after it has taken the last value of the current job, and by then the reader
+has sent that job's final beat, so a second job register would never fill
+(assertion ``a_one_load_request``).
 The reader reads min(length, K) bytes in bursts of up to 16 beats that stop
 at every 4 KB boundary.
 

@@ -260,65 +260,47 @@ module gr_dma_rd #(
     end
   end
 
-  // JOB QUEUE
+  // CURRENT JOB
 
-  // One job streams while the next one may already read, and an abort empties both.
+  // One job at a time is enough. A job ends here by the cycle in which the loader takes its last
+  // value, and the loader raises its next request only after that.
   logic        current_valid_q;
   stream_job_t current_q;
-  logic        next_valid_q;
-  stream_job_t next_q;
   amount_t     left_q;  // bytes of the current job still to send
   logic        first_q;  // next beat starts the burst
   logic        extra_q;  // closing beat of a long job owed
   logic        upper_q;  // next beat takes the upper half of the head entry
   logic        job_end;
 
-  assign job_room = !next_valid_q;
+  assign job_room = !current_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       current_valid_q <= 1'b0;
       current_q       <= '0;
-      next_valid_q    <= 1'b0;
-      next_q          <= '0;
-    end else if (abort_i) begin
+    end else if (abort_i || job_end) begin
       current_valid_q <= 1'b0;
-      next_valid_q    <= 1'b0;
-    end else begin
-      if (job_end) begin
-        current_valid_q <= next_valid_q;
-        current_q       <= next_q;
-        next_valid_q    <= 1'b0;
-      end
-      if (start) begin
-        if (!current_valid_q || (job_end && !next_valid_q)) begin
-          current_valid_q <= 1'b1;
-          current_q       <= start_job;
-        end else begin
-          next_valid_q <= 1'b1;
-          next_q       <= start_job;
-        end
-      end
+    end else if (start) begin
+      current_valid_q <= 1'b1;
+      current_q       <= start_job;
     end
   end
 
   // STREAM BEATS
 
-  logic                        out_valid_q;
-  logic                        out_free;
-  logic                        emit;
-  logic                        send_data;
-  logic                        send_error;
-  logic                        send_empty;
-  logic                        final_beat;
-  logic    [AxisDataWidth-1:0] half_data;
-  logic    [AxisDataWidth-1:0] beat_data;
-  logic                        beat_start;
-  logic                        beat_last;
-  logic                        beat_error;
-  logic                        beat_short;
-  logic                        new_job;
-  amount_t                     new_amount;
+  logic                     out_valid_q;
+  logic                     out_free;
+  logic                     emit;
+  logic                     send_data;
+  logic                     send_error;
+  logic                     send_empty;
+  logic                     final_beat;
+  logic [AxisDataWidth-1:0] half_data;
+  logic [AxisDataWidth-1:0] beat_data;
+  logic                     beat_start;
+  logic                     beat_last;
+  logic                     beat_error;
+  logic                     beat_short;
 
   assign out_free = !out_valid_q || m_axis_tready_i;
   assign send_empty = current_q.amount == '0 || extra_q;
@@ -356,11 +338,6 @@ module gr_dma_rd #(
   assign pop = discarding || (emit && (send_error || (send_data && (upper_q || final_beat))));
   assign job_end = emit && (send_empty || send_error || (final_beat && !current_q.input_long));
 
-  // Counters of the current job, loaded when a job becomes current
-  assign new_job = (start && (!current_valid_q || (job_end && !next_valid_q)))
-                   || (job_end && next_valid_q);
-  assign new_amount = (job_end && next_valid_q) ? next_q.amount : start_job.amount;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_q  <= '0;
@@ -369,8 +346,8 @@ module gr_dma_rd #(
       upper_q <= 1'b0;
     end else if (abort_i) begin
       upper_q <= 1'b0;
-    end else if (new_job) begin
-      left_q  <= new_amount;
+    end else if (start) begin
+      left_q  <= start_job.amount;
       first_q <= 1'b1;
       extra_q <= 1'b0;
       upper_q <= 1'b0;
@@ -446,6 +423,11 @@ module gr_dma_rd #(
   a_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !ar_active_q)
   else $error("input read started while the previous job still reads");
+
+  a_one_load_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_req_valid_i && current_valid_q |-> request_slot == current_q.slot)
+  else $error("load request for another job while one is read");
 
   a_discard_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q <= level);

@@ -42,6 +42,9 @@ verilator_coverage --write-info "$OUT/merged.info" "$OUT/merged.dat" || exit 1
 verilator_coverage --annotate "$OUT/annotated" --annotate-min 1 "$OUT/merged.dat" >/dev/null ||
   exit 1
 
+# The instrumented builds take gigabytes and are not read once the data is merged.
+rm -rf "$OUT/sim"
+
 # REPORT
 
 python3 - "$ROOT" "$OUT" <<'EOF'
