@@ -271,7 +271,7 @@ gr_dma_slots        slot table in flops, one write and three read ports
 gr_dma_desc         descriptor fetch, slot allocation, job push, RING_TAIL,
                     DESC_ERROR
 gr_dma_rd           input reads and the soft stream to the loader
-gr_dma_rd_port      AR arbitration, R routing by ID, read burst count
+gr_dma_rd_port      AR arbitration, RVALID steering by ID, read burst count
 gr_dma_wr           decoded stream to 128-bit write bursts, one completion
                     per job
 gr_dma_status       status word write, status FIFO post, slot release
@@ -406,7 +406,9 @@ Both ports drive the constant AXI attributes of the interface
 specification, and RREADY and BREADY are high from the cycle after reset.
 The read port gives the descriptor reader priority, since it has at most one
 read in flight. An address shown on the bus keeps its grant until the
-handshake.
+handshake. The port steers only RVALID by RID, and the beat goes from the
+bus to both requesters in ``gr_dma``, so the 128 data bits do not pass
+through the port when it is laid out alone.
 
 QUIESCE is a latch in ``gr_dma`` that the one-cycle pulse from
 ``gr_apb_regs`` sets and only reset clears. The pulse acts in its own cycle

@@ -145,12 +145,19 @@ module gr_dma #(
 
   // READ PORT
 
-  logic          rd_req_valid[2];
-  logic          rd_req_ready[2];
-  dma_addr_req_t rd_req      [2];
-  logic          rd_valid    [2];
-  dma_rd_beat_t  rd_beat     [2];
+  logic          rd_req_valid  [2];
+  logic          rd_req_ready  [2];
+  dma_addr_req_t rd_req        [2];
+  logic          rd_valid      [2];
+  dma_rd_beat_t  rd_beat;
   logic          rd_idle;
+  logic          unused_exokay;
+
+  // EXOKAY counts as OKAY, so only bit 1 of RRESP tells an error.
+  assign rd_beat.data  = m_axi_rdata_i;
+  assign rd_beat.error = m_axi_rresp_i[1];
+  assign rd_beat.last  = m_axi_rlast_i;
+  assign unused_exokay = m_axi_rresp_i[0];
 
   gr_dma_rd_port #(
     .CFG(CFG)
@@ -162,7 +169,6 @@ module gr_dma #(
     .req_ready_o     (rd_req_ready),
     .req_i           (rd_req),
     .r_valid_o       (rd_valid),
-    .r_beat_o        (rd_beat),
     .m_axi_arvalid_o (m_axi_arvalid_o),
     .m_axi_arready_i (m_axi_arready_i),
     .m_axi_arid_o    (m_axi_arid_o),
@@ -178,8 +184,6 @@ module gr_dma #(
     .m_axi_rvalid_i  (m_axi_rvalid_i),
     .m_axi_rready_o  (m_axi_rready_o),
     .m_axi_rid_i     (m_axi_rid_i),
-    .m_axi_rdata_i   (m_axi_rdata_i),
-    .m_axi_rresp_i   (m_axi_rresp_i),
     .m_axi_rlast_i   (m_axi_rlast_i),
     .idle_o          (rd_idle)
   );
@@ -208,7 +212,7 @@ module gr_dma #(
     .ar_ready_i        (rd_req_ready[DescId]),
     .ar_req_o          (rd_req[DescId]),
     .r_valid_i         (rd_valid[DescId]),
-    .r_beat_i          (rd_beat[DescId]),
+    .r_beat_i          (rd_beat),
     .slot_wr_valid_o   (slot_wr_valid),
     .slot_wr_index_o   (slot_wr_index),
     .slot_wr_o         (slot_wr),
@@ -239,7 +243,7 @@ module gr_dma #(
     .ar_ready_i      (rd_req_ready[InputId]),
     .ar_req_o        (rd_req[InputId]),
     .r_valid_i       (rd_valid[InputId]),
-    .r_beat_i        (rd_beat[InputId]),
+    .r_beat_i        (rd_beat),
     .m_axis_tvalid_o (m_axis_tvalid_o),
     .m_axis_tready_i (m_axis_tready_i),
     .m_axis_tdata_o  (m_axis_tdata_o),

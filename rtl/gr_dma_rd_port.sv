@@ -1,4 +1,4 @@
-// AXI4 read port of the DMA: address arbitration, response routing by ID and burst tracking.
+// AXI4 read port of the DMA: address arbitration, response steering by ID and burst tracking.
 module gr_dma_rd_port #(
   parameter gr_ctc_pkg::gr_ctc_cfg_t CFG = gr_ctc_pkg::GR_CFG_GATEWAY
 ) (
@@ -10,7 +10,6 @@ module gr_dma_rd_port #(
   output logic                                                     req_ready_o     [2],
   input  gr_ctc_pkg::dma_addr_req_t                                req_i           [2],
   output logic                                                     r_valid_o       [2],
-  output gr_ctc_pkg::dma_rd_beat_t                                 r_beat_o        [2],
   // AXI4 read address
   output logic                                                     m_axi_arvalid_o,
   input  logic                                                     m_axi_arready_i,
@@ -28,8 +27,6 @@ module gr_dma_rd_port #(
   input  logic                                                     m_axi_rvalid_i,
   output logic                                                     m_axi_rready_o,
   input  logic                      [  gr_ctc_pkg::AxiIdWidth-1:0] m_axi_rid_i,
-  input  logic                      [gr_ctc_pkg::AxiDataWidth-1:0] m_axi_rdata_i,
-  input  logic                      [                         1:0] m_axi_rresp_i,
   input  logic                                                     m_axi_rlast_i,
   output logic                                                     idle_o
 );
@@ -99,10 +96,6 @@ module gr_dma_rd_port #(
 
   logic ready_q;
   logic r_take;
-  logic unused_exokay;
-
-  // EXOKAY counts as OKAY, so only bit 1 of RRESP tells an error.
-  assign unused_exokay = m_axi_rresp_i[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,12 +108,10 @@ module gr_dma_rd_port #(
   assign m_axi_rready_o = ready_q;
   assign r_take = m_axi_rvalid_i && ready_q;
 
+  // Only the valid is steered. The beat goes from the bus to both requesters outside this unit.
   always_comb begin
     for (int unsigned index = 0; index < Requesters; index++) begin
-      r_valid_o[index]      = r_take && m_axi_rid_i[0] == 1'(index);
-      r_beat_o[index].data  = m_axi_rdata_i;
-      r_beat_o[index].error = m_axi_rresp_i[1];
-      r_beat_o[index].last  = m_axi_rlast_i;
+      r_valid_o[index] = r_take && m_axi_rid_i[0] == 1'(index);
     end
   end
 

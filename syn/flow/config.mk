@@ -50,18 +50,12 @@ endif
 export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
-# Every bit of the job record of the iteration controller and the output stage leaves through
-# a register and an output port, and the AXI write port has few cells next to its bus width. At
-# 0.2 ns their hold repair needs more buffers than the 20 % of instances that the resizer allows
-# and stops, so these units repair to 0.1 ns.
-ifneq ($(filter gr_iter_ctrl gr_out_stage gr_dma_wr_port,$(DESIGN_NAME)),)
+# In these units most ports go straight to or from a register (the job record of the iteration
+# controller and the output stage, the status writer's slot entry and AW request) or through a
+# multiplexer (the AXI ports). At 0.2 ns their hold repair needs more buffers than the 20 % of
+# instances that the resizer allows and stops, so they repair to 0.1 ns.
+ifneq ($(filter gr_iter_ctrl gr_out_stage gr_dma_status gr_dma_rd_port gr_dma_wr_port,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 0.1
-endif
-# The read port passes the R channel (about 270 bits) to the reader and the descriptor fetch
-# without a register, so the input's and the output's hold budgets meet on one wire. Those
-# wires have about 0.06 ns of slack, and a wider margin would need a buffer on each of them.
-ifeq ($(DESIGN_NAME),gr_dma_rd_port)
-export HOLD_SLACK_MARGIN = 0.05
 endif
 export TNS_END_PERCENT = 100
 
