@@ -245,12 +245,8 @@ gr_encoder.sv   79/83 (95.2 %)   32/38 (84.2 %)   ``couple_step`` and ``wrap_add
 gr_llr.sv       133/133 (100 %)  33/35 (94.3 %)   ``sat10`` arms (return)
 gr_dma_desc.sv  84/86 (97.7 %)   43/46 (93.5 %)   ``default`` arms of the fetch state
                                                   machine and of its state decode
-gr_dma_rd.sv    122/125 (97.6 %) 58/60 (96.7 %)   a job start while one job runs and
-                                                  the next slot is free: the second
-                                                  job slot of the reader is never
-                                                  filled
-total           2445/2461        1160/1180
-                (99.3 %)         (98.3 %)
+total           2439/2452        1158/1176
+                (99.5 %)         (98.5 %)
 ==============  ===============  ===============  ====================================
 
 All 16 cover points were hit. The rarest were C15 (31 illegal jobs found
@@ -365,9 +361,9 @@ exclusion that no longer matches the RTL.
 ==============  ===========================================  ==========
 target          result                                       wall time
 ==============  ===========================================  ==========
-make formal     14 of 14 tasks PASS                          140 s
-make coverage   84 tests pass, lines 99.3 %, branches        390 s
-                98.2 %, 16 of 16 cover points hit
+make formal     14 of 14 tasks PASS                          185 s
+make coverage   86 tests pass, lines 99.5 %, branches        534 s
+                98.5 %, 16 of 16 cover points hit
 ==============  ===========================================  ==========
 
 Both ran on an 8-core machine that other jobs were using at the same time,

@@ -46,8 +46,10 @@ export CORE_UTILIZATION ?= 40
 ifneq ($(filter gr_bnd_store gr_input_mem gr_ext_mem gr_dec_mem,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 20
 endif
-# Units laid out alone have far more ports than a block of their size, so pins sit one track apart.
-export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
+# Pins sit two tracks apart. At one track the clock pin, which has the wider spacing of its
+# non-default rule, and pins next to the power vias at the die edge leave violations that
+# detailed routing never removes.
+export PLACE_PINS_ARGS ?= -min_distance 2 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
 # In these units most ports go straight to or from a register (the job record of the iteration
