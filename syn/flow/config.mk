@@ -46,6 +46,11 @@ export CORE_UTILIZATION ?= 40
 ifneq ($(filter gr_bnd_store gr_input_mem gr_ext_mem gr_dec_mem,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 20
 endif
+# The iteration controller has 2,448 ports, which do not fit two tracks apart around its die
+# at 40 %.
+ifeq ($(DESIGN_NAME),gr_iter_ctrl)
+export CORE_UTILIZATION = 30
+endif
 # Pins sit two tracks apart. At one track the clock pin, which has the wider spacing of its
 # non-default rule, and pins next to the power vias at the die edge leave violations that
 # detailed routing never removes.
