@@ -118,9 +118,11 @@ pnr-report:
 	python3 syn/pnr_report.py --stage $(PNR_STAGE) $(PNR_UNITS) \
 	  $(addsuffix :gateway,$(PNR_GATEWAY_UNITS))
 
-# Slack by corner of a finished layout that was run without the final-report hook
+# Slack by corner of a finished layout (SLACK_STAGE=final) or of the placement after clock tree
+# synthesis (SLACK_STAGE=cts), into reports/.../corner_slack_<stage>.rpt
+SLACK_STAGE ?= final
 pnr-slack:
-	FLOW_VARIANT=$(PNR_VARIANT) RUN_SCRIPT=$(CURDIR)/syn/flow/final_slack.tcl \
+	GR_SLACK_STAGE=$(SLACK_STAGE) FLOW_VARIANT=$(PNR_VARIANT) RUN_SCRIPT=$(CURDIR)/syn/flow/stage_slack.tcl \
 	  syn/run_flow.sh run $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
 
 # Gate-level test in Icarus of TOP synthesized through its lint wrapper at GATE_WINDOWS windows
