@@ -57,7 +57,7 @@ that none exists yet.
      - high
      - ACS built for speed and timed alone before the window; a two-stage
        fallback fixed in advance.
-     - ``make timing-acs``: 8.51 ns alone. ``make pnr FLOW_TARGET=grt`` with ``TOP=gr_bwd_proc`` and ``TOP=gr_fwd_proc``: both loops close after global routing at the slow and fast corners, with the speed and with the area mapping (README, Layout). Detailed routing of the units has not finished (README, known issues)
+     - ``make timing-acs``: 8.51 ns alone. ``make pnr FLOW_TARGET=grt`` with ``TOP=gr_bwd_proc`` and ``TOP=gr_fwd_proc``: both loops close after global routing at the slow and fast corners, with the speed and with the area mapping (README, Layout). Detailed routing of ``gr_llr`` finished with no DRC violation and positive slack at both corners, and that of the two recursion units was stopped before it converged (README, Layout and known issues)
    * - R7
      - The latency budget left out setup, the stop test and pipeline
        overheads: about 1,100 cycles at N = 48, I = 8.

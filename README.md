@@ -101,6 +101,7 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make pnr` | OpenROAD flow layout of the unit `TOP` with the payload configuration, or the gateway configuration with `UNIT_CFG=gateway FLIST=rtl/gateway.f`; `FLOW_TARGET=grt` stops after global routing |
 | `make pnr-units` | layout of every unit of both builds (`PNR_UNITS`, `PNR_GATEWAY_UNITS`), then `make pnr-report` |
 | `make pnr-report` | cells, area, slack by corner, DRC count and open nets of every laid-out unit, from the flow's reports; fails on a missing or unreadable report and on any violation |
+| `make pnr-slack` | slack by corner of the finished layout of `TOP`, or with `SLACK_STAGE=cts` of its placement after clock tree synthesis |
 | `make gate` | synthesizes `TOP` at one window and runs one top-level test on the netlist in Icarus, starting from X |
 
 CI (`.ci/run`) runs `make lint elab test formal coverage mutants`, about 25
@@ -120,10 +121,10 @@ minutes on 8 cores.
 | traceback loop alone, slow corner | 4.43 ns | 14.6 ns | `make timing-acs` |
 | SISO window, payload configuration, synthesis | 80,040 cells, 1.50 mm2 | at most 120,000 cells | `make area` (synthesis of `gr_siso_window` by unit) |
 | payload build, W = 8, synthesis | 765,267 cells (137 SRAM macros), 18.44 mm2; 58.5 min wall on a loaded machine, 2.2 GB peak | none stated | `make synth` |
-| gateway build, W = 16, synthesis | not repeated for this release (see known issues); the last run, before the decision memory moved to macros, gave 1,801,105 cells (245 SRAM macros), 37.48 mm2, 60.3 min, 4.4 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
+| gateway build, W = 16, synthesis | 1,590,609 cells (261 SRAM macros), 35.88 mm2; 2 h 59 min wall on a loaded machine, 4.3 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), no net taken as ideal | no negative slack | `make synth-timing` |
-| setup slack before placement, slow corner, gateway build | not repeated for this release (see known issues); the last run gave -8.43 ns in the flop-based decision-memory read, which is now one macro a bank | no negative slack | `make synth-timing TOP=gr_ctc_gateway` |
-| layout by unit, both builds | 15 of 31 units through global routing with positive setup and hold slack at both corners (README, Layout); detailed routing not finished, `gr_siso_ctrl` and `gr_ctx_queue` stop in global routing (known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
+| setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway` |
+| layout by unit, both builds | 9 of 31 units through the whole flow with every net routed, no DRC violation and positive setup and hold slack at both corners; 9 more through global routing with positive slack at both corners; `gr_siso_ctrl` stops in global routing (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,332 cells, 36 macros), from X in Icarus | control outputs known from the first edge after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 157 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (208,006 cells, 32 macros), from X in Icarus | control outputs known from the first edge after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 232 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
@@ -168,85 +169,110 @@ flow's reports.
 The clock is 15.625 ns. Every input and output has a maximum delay of 30 %
 of the cycle and a minimum delay of 0.4 ns, setup uncertainty is 0.25 ns and
 hold uncertainty 0.05 ns. The SDC has no false paths, multicycle paths or
-other exceptions. The configuration sets a lower utilization for
-`gr_bnd_store` and `gr_siso_ctrl` and a hold repair margin of 0.1 ns instead
-of 0.2 ns for `gr_iter_ctrl`, each with its reason in the file.
+other exceptions. Pins sit two tracks apart. The configuration sets a lower
+utilization for the units that are mostly macros and for `gr_iter_ctrl`
+(whose 2,448 ports need the longer edge), and a hold repair margin of 0.1 ns
+instead of 0.2 ns for the units whose ports mostly go straight to or from a
+register, each with its reason in the file.
 
-Figures after placement, clock tree synthesis and global routing (`make
-pnr-report PNR_STAGE=grt`; cells include the tap cells and the buffers of
-the timing repair, area includes the macros). Every unit below has positive
-setup and hold slack at both corners. Detailed routing has not finished on
-any unit (known issues), so the table has no DRC or open-net figures.
+Units through the whole flow (`make pnr-report`). Every net is routed, the
+detailed router reports no DRC violation, and setup and hold slack are
+positive at both corners with the parasitics of the routed layout. Cells
+include the tap cells and the buffers of the timing repair, area includes
+the macros, slack is in ns.
 
-| unit | configuration | cells | macros | area (um2) | setup slow | setup fast | hold slow | hold fast |
-|---|---|---|---|---|---|---|---|---|
-| `gr_fwd_proc` | payload | 25,632 | 0 | 269,487 | +3.525 | +5.578 | +0.363 | +0.205 |
-| `gr_bwd_proc` | payload | 22,600 | 0 | 246,323 | +2.021 | +6.962 | +0.204 | +0.204 |
-| `gr_llr` | payload | 20,977 | 0 | 286,135 | +3.612 | +7.930 | +0.310 | +0.201 |
-| `gr_bnd_store` | payload | 7,229 | 2 | 198,139 | +0.046 | +3.495 | +0.321 | +0.170 |
-| `gr_ilv_agen` | payload | 4,157 | 0 | 40,951 | +1.848 | +7.100 | +0.394 | +0.214 |
-| `gr_iter_ctrl` | payload | 8,640 | 0 | 128,084 | +4.534 | +5.385 | +0.096 | +0.124 |
-| `gr_crc_combine` | payload | 4,192 | 0 | 44,257 | +3.034 | +7.581 | +0.549 | +0.215 |
-| `gr_apb_regs` | payload | 6,332 | 0 | 92,912 | +0.599 | +3.809 | +0.217 | +0.212 |
-| `gr_job_setup` | payload | 14,172 | 0 | 186,829 | +5.826 | +8.854 | +0.394 | +0.202 |
-| `gr_depuncture` | payload | 23,115 | 0 | 324,565 | +1.822 | +4.392 | +0.426 | +0.200 |
-| `gr_dma_rd` | gateway | 33,320 | 0 | 509,901 | +2.334 | +5.572 | +0.485 | +0.203 |
-| `gr_encoder` | payload | 8,302 | 4 | 491,481 | +5.715 | +8.808 | +0.256 | +0.206 |
-| `gr_out_stage` | payload | 7,611 | 0 | 115,390 | +1.753 | +7.044 | +0.101 | +0.100 |
-| `gr_dma_wr` | gateway | 35,487 | 0 | 547,978 | +2.308 | +5.527 | +0.553 | +0.215 |
-| `gr_dma_desc` | gateway | 3,063 | 0 | 46,683 | +3.560 | +4.995 | +0.202 | +0.218 |
+| unit | configuration | cells | macros | area (um2) | setup slow | setup fast | hold slow | hold fast | DRC | open nets |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `gr_llr` \* | payload | 21,001 | 0 | 286,265 | +4.323 | +8.234 | +0.460 | +0.021 | 0 | 0 |
+| `gr_bnd_store` \* | payload | 7,257 | 2 | 198,292 | +0.192 | +3.696 | +0.358 | +0.021 | 0 | 0 |
+| `gr_ilv_agen` \* | payload | 4,157 | 0 | 40,951 | +2.821 | +7.639 | +0.409 | +0.161 | 0 | 0 |
+| `gr_crc_combine` | payload | 4,193 | 0 | 44,260 | +3.523 | +7.884 | +0.534 | +0.174 | 0 | 0 |
+| `gr_apb_regs` \* | payload | 6,332 | 0 | 92,912 | +1.129 | +4.105 | +0.257 | +0.096 | 0 | 0 |
+| `gr_job_setup` \* | payload | 14,172 | 0 | 186,829 | +6.373 | +9.042 | +0.474 | +0.017 | 0 | 0 |
+| `gr_dma_desc` \* | gateway | 3,063 | 0 | 46,683 | +3.820 | +5.123 | +0.222 | +0.159 | 0 | 0 |
+| `gr_dma_rd_port` | gateway | 389 | 0 | 3,925 | +4.057 | +5.236 | +0.316 | +0.073 | 0 | 0 |
+| `gr_dma_wr_port` \* | gateway | 1,379 | 0 | 15,205 | +3.773 | +5.122 | +0.299 | +0.060 | 0 | 0 |
 
-Slack in ns. The other units of `PNR_UNITS` and `PNR_GATEWAY_UNITS` have no
-figures yet (known issues).
+The units marked \* were laid out with pins one track apart, the setting
+before the last change to the configuration. They routed clean, and the
+change only adds space between pins, but they have not been run again.
+
+Units that went through placement, clock tree synthesis and global routing
+with positive slack at both corners, but whose detailed routing was not
+finished for this release (`make pnr-report PNR_STAGE=grt`, known issues):
+
+| unit | configuration | cells | macros | area (um2) | setup slow | setup fast | hold slow | hold fast | detailed routing |
+|---|---|---|---|---|---|---|---|---|---|
+| `gr_fwd_proc` | payload | 25,632 | 0 | 269,487 | +3.525 | +5.578 | +0.363 | +0.205 | stopped in pass 2, 17,260 violations after pass 1 |
+| `gr_bwd_proc` | payload | 22,600 | 0 | 246,323 | +2.021 | +6.962 | +0.204 | +0.204 | stopped in pass 3, 9,083 violations after pass 2 |
+| `gr_iter_ctrl` | payload | 8,473 | 0 | 125,573 | +4.318 | +5.298 | +0.100 | +0.103 | 63 violations left from pass 5 on |
+| `gr_out_stage` | payload | 7,487 | 0 | 113,941 | +1.649 | +7.019 | +0.048 | +0.100 | 53 violations left from pass 6 on |
+| `gr_encoder` | payload | 8,342 | 4 | 492,294 | +6.217 | +8.782 | +0.223 | +0.206 | not finished |
+| `gr_dma_slots` | gateway | 23,174 | 0 | 260,210 | +1.465 | +4.100 | +0.372 | +0.210 | stopped in pass 4, 5,756 violations after pass 3 |
+| `gr_dma_status` | gateway | 2,528 | 0 | 40,530 | +4.715 | +5.464 | +0.245 | +0.128 | not finished |
+| `gr_depuncture` | payload | 23,115 | 0 | 324,565 | +1.822 | +4.392 | +0.426 | +0.200 | not run |
+| `gr_dma_wr` | gateway | 35,487 | 0 | 547,978 | +2.308 | +5.527 | +0.553 | +0.215 | not run |
+
+The figures of `gr_depuncture` and `gr_dma_wr` come from an earlier run with
+pins one track apart, and the RTL of both units has not changed since. With
+pins two tracks apart, `gr_depuncture` stops in the hold repair after clock
+tree synthesis at the resizer's limit of 20 % added buffers.
+
+`gr_siso_ctrl` stops in global routing with congestion (known issues). After
+clock tree synthesis, with placement parasitics, it has +2.773 ns setup and
++0.199 ns hold at the slow corner and +5.010 ns and +0.200 ns at the fast
+corner (`make pnr-slack TOP=gr_siso_ctrl SLACK_STAGE=cts`). The other units
+of `PNR_UNITS` and `PNR_GATEWAY_UNITS` have no figures (known issues).
 
 ## Known issues
 
-- Detailed routing of the units has not finished, so "every net routed, no
-  router DRC violation" is not met. Every unit in the table above went
-  through placement, clock tree synthesis and global routing with positive
-  setup and hold slack at both corners. On the recursion units, the loader
-  and the DMA reader and writer, the router's first pass left 12,000 to
-  20,000 violations, almost all Metal2 shorts and spacing, with little wire
-  on Metal4 and Metal5, and the runs were stopped in the second pass. The
-  cause is not established. The platform's global-routing layer adjustment
-  (0.05, so 95 % of the tracks count as free) lets global routing fill
-  Metal2 and Metal3, but a run of `gr_apb_regs` with 40 % of those layers
-  held back had no fewer violations part-way through its first pass (about
-  2,000 at 60 %), so that change is not in the configuration. The other suspect is
-  the pin spacing of one track that units laid out alone need for their
-  ports. This is the second attempt at the layout (the first stopped after
-  global routing), and the best figures are those after global routing.
-- Of the 31 units, 15 have figures. The two DMA ports stop in the hold
-  repair after clock tree synthesis, which needs more buffers than the
-  resizer's limit of 20 % of the instances (their many registered outputs,
-  as in `gr_iter_ctrl` and `gr_out_stage`, which repair to 0.1 ns).
-  `gr_siso_ctrl` and `gr_ctx_queue` stop in global routing: the incremental route after the repair ends with
-  a router error (GRT-0183, heap underflow in 3D maze routing), and
-  `gr_siso_ctrl` at 30 % utilization ends with congestion instead. Its best
-  run, with the repair after global routing skipped, finished global routing
-  with -0.37 ns setup at the slow corner (input to output through the
-  forward branch metrics, a path that the cut between the branch metrics and
-  the forward recursion puts across two port budgets) and -0.44 ns hold
-  (input ports to the difference-metric macros, which that repair would
-  have buffered). The gateway-configuration variants of the shared units
-  and the remaining memory and DMA units (`gr_input_mem`, `gr_ext_mem`,
-  `gr_dec_mem`, `gr_dma_status`, `gr_dma_slots`) were still in the flow or
-  not started when this release was cut.
+- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 9 went through
+  the whole flow clean (README, Layout), so "every net routed, no router
+  DRC violation" holds for those 9 only. This is the second attempt at the
+  layout, and the best figures of the other units are those in the Layout
+  section.
+- With pins one track apart, the router left violations that it never
+  removed next to the clock pin, whose non-default rule asks for wider
+  spacing. With pins two tracks apart those units routed clean
+  (`gr_crc_combine`, `gr_dma_rd_port`). `gr_iter_ctrl` and `gr_out_stage`
+  still keep 63 and 53 violations, all between Metal3 pins at the right
+  edge of the die and VDD, at the pitch of the power rails. A block power
+  grid without the core ring and its via stacks next to the pins is the
+  next thing to try. It is not in `syn/flow/pdn.tcl`, because the units in
+  the first table were laid out with the ring.
+- Detailed routing of `gr_fwd_proc`, `gr_bwd_proc` and `gr_dma_slots` was
+  stopped for time in its second to fourth pass, with the violation count
+  still falling (17,260, 9,083 and 5,756). On this machine, shared by
+  several layouts, a unit of 20,000 to 25,000 cells needs more than three
+  hours of detailed routing on two threads. `gr_encoder` and
+  `gr_dma_status` were still routing when this release was cut.
+- `gr_siso_ctrl` stops in global routing with congestion. Its eight
+  RM_IHPSG13_1P_64x64 macros are 784 um wide and 64 um tall, and the macro
+  placer stacks them in one column, so the nets to their pins crowd the
+  channels between them (an overflow of 34 in an earlier run at 30 %
+  utilization). Wider channels on a taller die (a halo of 60 um above and
+  below each macro, aspect ratio 1.25, 30 %) moved the overflow to the
+  vertical layers (1,207). A macro placement by hand or
+  fewer, squarer buffer macros would be the next step. The setup path
+  through the branch metrics that failed in the previous layout is gone,
+  since the branch metric units now take the half's mode from flops.
+- `gr_depuncture` stops in the hold repair with pins two tracks apart, at
+  the resizer's limit of 20 % added buffers (its figures are from the run
+  with pins one track apart).
+- Not laid out in this release: `gr_ext_mem`, `gr_ctx_queue`,
+  `gr_input_mem` and `gr_dma_rd` (whose RTL changed), and the gateway
+  configuration of the shared units (`gr_apb_regs`, `gr_job_setup`,
+  `gr_depuncture`, `gr_input_mem`, `gr_iter_ctrl`, `gr_crc_combine`,
+  `gr_dec_mem`, `gr_out_stage`).
 - No build has been laid out whole or hierarchically. The glue at the
   levels that hold windows (the window level, 363 cells, `gr_ctc_core`'s own
   boundary exchange and command logic, `gr_ctc_engine`) is not laid out
   alone, and the paths between units are covered by the SDC's port budgets
   (30 % of the cycle on each side), not timed.
-- The gateway build was not synthesized at full size again for this
-  release, so its cell count and its setup slack before placement are from
-  the run before the decision memory moved to macros. That run failed setup
-  by 8.43 ns in the flop-based decision-memory read. `gr_dec_mem` in the
-  gateway configuration is now 16 RM_IHPSG13_2P_256x16 macros and 615 cells
-  (Yosys), and its read address drives 16 macros instead of thousands of
-  flops, but the figure has not been measured again.
-- No test fills the second job slot of the DMA input reader (`gr_dma_rd`
-  takes a new job while one is still being read), so that path is not
-  covered (`make coverage`, `doc/verification.rst`).
+- The full-size synthesis figures of both builds come from the RTL before
+  this release's last three changes: the branch metric mode flops in
+  `gr_siso_ctrl` (two flops a window), the single job register of
+  `gr_dma_rd` and the R beat moving from `gr_dma_rd_port` to `gr_dma`.
 - The accuracy margin (0.036 dB) is within the statistical noise of 1,000
   frames a point. The loss comes from the sub-window and window-edge
   initialization one iteration late, not from the number formats.
