@@ -124,7 +124,7 @@ minutes on 8 cores.
 | gateway build, W = 16, synthesis | 1,590,609 cells (261 SRAM macros), 35.88 mm2; 2 h 59 min wall on a loaded machine, 4.3 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), no net taken as ideal | no negative slack | `make synth-timing` |
 | setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway` |
-| layout by unit, both builds | 9 of 31 units through the whole flow with every net routed, no DRC violation and positive setup and hold slack at both corners; 9 more through global routing with positive slack at both corners; `gr_siso_ctrl` stops in global routing (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
+| layout by unit, both builds | 10 of 31 units through the whole flow with every net routed, no DRC violation and positive setup and hold slack at both corners; 8 more through global routing with positive slack at both corners; `gr_siso_ctrl` stops in global routing (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,332 cells, 36 macros), from X in Icarus | control outputs known from the first edge after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 157 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (208,006 cells, 32 macros), from X in Icarus | control outputs known from the first edge after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 232 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
@@ -192,6 +192,7 @@ the macros, slack is in ns.
 | `gr_dma_desc` \* | gateway | 3,063 | 0 | 46,683 | +3.820 | +5.123 | +0.222 | +0.159 | 0 | 0 |
 | `gr_dma_rd_port` | gateway | 389 | 0 | 3,925 | +4.057 | +5.236 | +0.316 | +0.073 | 0 | 0 |
 | `gr_dma_wr_port` \* | gateway | 1,379 | 0 | 15,205 | +3.773 | +5.122 | +0.299 | +0.060 | 0 | 0 |
+| `gr_dma_status` | gateway | 2,528 | 0 | 40,530 | +4.807 | +5.507 | +0.257 | +0.040 | 0 | 0 |
 
 The units marked \* were laid out with pins one track apart, the setting
 before the last change to the configuration. They routed clean, and the
@@ -209,7 +210,6 @@ finished for this release (`make pnr-report PNR_STAGE=grt`, known issues):
 | `gr_out_stage` | payload | 7,487 | 0 | 113,941 | +1.649 | +7.019 | +0.048 | +0.100 | 53 violations left from pass 6 on |
 | `gr_encoder` | payload | 8,342 | 4 | 492,294 | +6.217 | +8.782 | +0.223 | +0.206 | not finished |
 | `gr_dma_slots` | gateway | 23,174 | 0 | 260,210 | +1.465 | +4.100 | +0.372 | +0.210 | stopped in pass 4, 5,756 violations after pass 3 |
-| `gr_dma_status` | gateway | 2,528 | 0 | 40,530 | +4.715 | +5.464 | +0.245 | +0.128 | not finished |
 | `gr_depuncture` | payload | 23,115 | 0 | 324,565 | +1.822 | +4.392 | +0.426 | +0.200 | not run |
 | `gr_dma_wr` | gateway | 35,487 | 0 | 547,978 | +2.308 | +5.527 | +0.553 | +0.215 | not run |
 
@@ -226,26 +226,28 @@ of `PNR_UNITS` and `PNR_GATEWAY_UNITS` have no figures (known issues).
 
 ## Known issues
 
-- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 9 went through
+- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 10 went through
   the whole flow clean (README, Layout), so "every net routed, no router
-  DRC violation" holds for those 9 only. This is the second attempt at the
+  DRC violation" holds for those 10 only. This is the second attempt at the
   layout, and the best figures of the other units are those in the Layout
   section.
 - With pins one track apart, the router left violations that it never
   removed next to the clock pin, whose non-default rule asks for wider
   spacing. With pins two tracks apart those units routed clean
-  (`gr_crc_combine`, `gr_dma_rd_port`). `gr_iter_ctrl` and `gr_out_stage`
-  still keep 63 and 53 violations, all between Metal3 pins at the right
-  edge of the die and VDD, at the pitch of the power rails. A block power
-  grid without the core ring and its via stacks next to the pins is the
-  next thing to try. It is not in `syn/flow/pdn.tcl`, because the units in
-  the first table were laid out with the ring.
+  (`gr_crc_combine`, `gr_dma_rd_port`, `gr_dma_status`). `gr_iter_ctrl`
+  and `gr_out_stage` still keep 63 and 53 violations, all between Metal3
+  pins at the right edge of the die and VDD, at the pitch of the power
+  rails. A run of `gr_out_stage` with a block power grid that has no core
+  ring (so no via stacks next to the pins) routed with no violation, but
+  ended with -0.006 ns hold at the fast corner, so that grid is not in
+  `syn/flow/pdn.tcl` yet, and the units in the first table were laid out
+  with the ring.
 - Detailed routing of `gr_fwd_proc`, `gr_bwd_proc` and `gr_dma_slots` was
   stopped for time in its second to fourth pass, with the violation count
   still falling (17,260, 9,083 and 5,756). On this machine, shared by
   several layouts, a unit of 20,000 to 25,000 cells needs more than three
-  hours of detailed routing on two threads. `gr_encoder` and
-  `gr_dma_status` were still routing when this release was cut.
+  hours of detailed routing on two threads. `gr_encoder` was still routing
+  when this release was cut.
 - `gr_siso_ctrl` stops in global routing with congestion. Its eight
   RM_IHPSG13_1P_64x64 macros are 784 um wide and 64 um tall, and the macro
   placer stacks them in one column, so the nets to their pins crowd the
