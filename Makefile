@@ -8,7 +8,7 @@ FLIST ?= rtl/payload.f
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-gateway elab elab-gateway test synth synth-timing area pnr pnr-units pnr-report pnr-slack gate accuracy coverage formal mutants format timing-acs
+.PHONY: lint lint-gateway lint-demod elab elab-gateway elab-demod accuracy-demod test synth synth-timing area pnr pnr-units pnr-report pnr-slack gate accuracy coverage formal mutants format timing-acs
 
 # The payload build is linted and elaborated at each of these window counts.
 LINT_WINDOWS ?= 1 8
@@ -20,7 +20,7 @@ GATEWAY_WINDOWS ?= 16
 GATEWAY_LINT_TOP = gr_lint_gateway
 GATEWAY_LINT_SOURCES = -f rtl/gateway.f rtl/lint/$(GATEWAY_LINT_TOP).sv
 
-lint: $(addprefix lint-w,$(LINT_WINDOWS)) lint-gateway
+lint: $(addprefix lint-w,$(LINT_WINDOWS)) lint-gateway lint-demod
 
 lint-w%:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt $(LINT_SOURCES) --top-module $(LINT_TOP) -GWindows=$*
@@ -32,7 +32,7 @@ lint-gateway:
 	slang -q -Werror -Wunassigned-variable -Wundriven-port $(GATEWAY_LINT_SOURCES) --top $(GATEWAY_LINT_TOP) \
 	  -G Windows=$(GATEWAY_WINDOWS)
 
-elab: $(addprefix elab-w,$(LINT_WINDOWS)) elab-gateway
+elab: $(addprefix elab-w,$(LINT_WINDOWS)) elab-gateway elab-demod
 
 elab-w%:
 	mkdir -p $(BUILD)/elab
@@ -43,6 +43,30 @@ elab-gateway:
 	mkdir -p $(BUILD)/elab
 	ELAB_TOP=$(GATEWAY_LINT_TOP) ELAB_FLIST=rtl/gateway.f ELAB_FILES="rtl/lint/$(GATEWAY_LINT_TOP).sv" \
 	  ELAB_PARAMS="-G Windows=$(GATEWAY_WINDOWS)" yosys -q -l $(BUILD)/elab/gateway.log -c syn/elab.tcl
+
+# The demodulator is linted and elaborated at its full size and at the small build of its tests
+# (carriers-counter width).
+DEMOD_BUILDS ?= 16-32 2-16
+DEMOD_LINT_TOP = gr_lint_demod
+DEMOD_LINT_SOURCES = -f rtl/demod/demod.f rtl/demod/lint/$(DEMOD_LINT_TOP).sv
+demod_carriers = $(word 1,$(subst -, ,$(1)))
+demod_counter = $(word 2,$(subst -, ,$(1)))
+
+lint-demod: $(addprefix lint-demod-,$(DEMOD_BUILDS))
+
+lint-demod-%:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt rtl/demod/lint/waivers.vlt $(DEMOD_LINT_SOURCES) \
+	  --top-module $(DEMOD_LINT_TOP) -GCarriers=$(call demod_carriers,$*) -GCounterWidth=$(call demod_counter,$*)
+	slang -q -Werror -Wunassigned-variable -Wundriven-port $(DEMOD_LINT_SOURCES) --top $(DEMOD_LINT_TOP) \
+	  -G Carriers=$(call demod_carriers,$*) -G CounterWidth=$(call demod_counter,$*)
+
+elab-demod: $(addprefix elab-demod-,$(DEMOD_BUILDS))
+
+elab-demod-%:
+	mkdir -p $(BUILD)/elab
+	ELAB_TOP=$(DEMOD_LINT_TOP) ELAB_FLIST=rtl/demod/demod.f ELAB_FILES="rtl/demod/lint/$(DEMOD_LINT_TOP).sv" \
+	  ELAB_PARAMS="-G Carriers=$(call demod_carriers,$*) -G CounterWidth=$(call demod_counter,$*)" \
+	  yosys -q -l $(BUILD)/elab/demod_$*.log -c syn/elab.tcl
 
 test:
 	python3 -m pytest -q -n auto dv
@@ -150,6 +174,9 @@ endef
 accuracy:
 	$(call hook,$(ACCURACY_SCRIPT))
 
+accuracy-demod:
+	$(call hook,dv/demod/model/accuracy.py)
+
 coverage:
 	$(call hook,$(COVERAGE_SCRIPT))
 
@@ -164,7 +191,7 @@ VERIBLE_FLAGS = --indentation_spaces=2 --wrap_spaces=4 --port_declarations_inden
   --named_port_indentation=indent --column_limit=100
 
 format:
-	verible-verilog-format $(VERIBLE_FLAGS) --inplace rtl/*.sv
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace rtl/*.sv rtl/demod/*.sv
 
 timing-acs:
 	syn/acs/run.sh

@@ -1,0 +1,112 @@
+Demodulator microarchitecture
+=============================
+
+The demodulator is seven units under one top (``gr_tdma_demod``). Samples
+flow from the input register through the matched filter into a ring buffer
+per carrier. The plan watches the ring's writes, asks the acquisition engine
+to search each burst's region, and hands each found burst to the tracker,
+which reads the ring one symbol of one carrier a visit. The demapper turns
+the tracker's symbols into soft values, packs them into beats and closes
+each burst, and the plan then posts its status.
+
+::
+
+  s_axis_sample -> input register -> gr_dmd_mf -> gr_dmd_buf -> gr_dmd_track -> gr_dmd_demap -> m_axis_soft
+                         |                |          |   |          ^    ^            |
+                         v                v          |   v          |    |            | close
+                    gr_dmd_plan <---------+----------+  gr_dmd_acq -+    |            v
+                         |  ^  acquisition requests and results          |       gr_dmd_plan
+                         |  +--------------------------------------------+------ status -> gr_dmd_regs
+                         +-- tracker start and abort ------------------->+
+                    gr_dmd_regs (APB, settings, plan push, status FIFO, counters, irq)
+
+The units share only the generic wrappers of the decoder (``gr_fifo``,
+``gr_ram_1p``, ``gr_ram_2p``, ``gr_rr_arb``, ``gr_rst_sync``). Types are in
+``gr_dmd_pkg`` and reach the units as type parameters. Every unit takes
+``CFG`` and the run-time settings (``settings_t``) from the registers.
+
+Unit interfaces
+---------------
+
+Every valid/ready pair below follows the AXI rule: a transfer happens in a
+cycle with both high, valid never waits for ready, and payload and valid hold
+until the transfer. A port with valid only is a pulse that the receiver
+always takes.
+
+======================  ==================  ==================================================
+from, to                signals             meaning
+======================  ==================  ==================================================
+top, plan               in_valid,           registered input sample (carrier below
+                        in_carrier,         ``carriers``); the plan returns the sample's index
+                        in_marker,          in the same cycle from the carrier's counter
+                        in_index
+top, mf                 in_valid,           sample with its index
+                        in_sample
+mf, buf/plan/acq        out_valid,          filtered sample, in input order, at most one a
+                        out_sample          cycle, latency at most 8 cycles
+mf, regs                rate_error          one bit a carrier, pulse when a sample arrives
+                                            less than 8 cycles after the previous one
+buf, plan/track         written_valid,      word 2w .. 2w+1 of a carrier was written and
+                        written             reads the new value from the next cycle on
+acq/track, buf          rd_valid, rd,       read of one word; the data is valid two cycles
+                        rd_data             after the request; one read a cycle a port
+plan, acq               acq_req (v/r)       one search; ready is high only while the engine
+                                            is idle, and the plan raises valid only in such
+                                            a cycle, after its LATE check of that cycle
+acq, plan               acq_rsp (v)         the result of the request, in request order
+plan, acq               fsample_outside     the filtered sample of this cycle lies outside
+                                            every pending burst's extent (combinational)
+regs, acq               noise_write (v)     load a carrier's noise floor
+acq, regs               noise_floor         each carrier's estimate
+plan, track             trk_start (v/r)     start tracking a found burst
+plan, track             trk_abort (v)       end the carrier's tracked burst with the given
+                                            result, ignored when the carrier has none
+track, demap            sym (v/r)           one data symbol, the last data symbol, or an
+                                            early end, of one carrier
+demap, plan             close (v)           a burst closed on the output, with its result and
+                                            the count of delivered symbols
+plan, demap             close_allow         a TLAST beat may be offered
+plan, regs              status (v/r)        one status into the status FIFO
+regs, plan              push (v), ready     plan push; ready is the combinational answer of
+                                            the plan in the access cycle
+regs, plan              rate_error          sticky RATE_ERROR bits
+plan, regs              superframe,         marker pulse a carrier, latched and current
+                        sf_count,           counts, queue levels
+                        sample_count,
+                        plan_level
+======================  ==================  ==================================================
+
+Status path
+~~~~~~~~~~~
+
+The status FIFO sits in ``gr_dmd_regs`` and only the plan pushes it. Two
+rules keep a TLAST beat and its status together without a loss:
+
+- The demapper offers a TLAST beat only while ``close_allow`` is high, and
+  the close message of that burst leaves the demapper in the cycle its TLAST
+  beat is taken. The close of a burst that ends early without any beat
+  leaves in any cycle with ``close_allow`` high, in the carrier's order.
+- The plan raises ``close_allow`` only when the status FIFO, counting the
+  closes it has taken but not yet pushed, has a free entry that its own
+  statuses cannot take. Its own statuses (LATE, MISSED, CONFIG_ERROR and
+  early ends without beats) leave one entry free for a close. Once raised,
+  ``close_allow`` stays high until a TLAST beat is taken.
+
+Ring buffer
+-----------
+
+Each carrier has 256 words of two filtered samples (``ring_samples`` / 2).
+Word w of carrier c is at address c x 256 + (w mod 256). The even sample of a
+pair waits in a holding register of its carrier until the odd one arrives.
+The buffer keeps two copies of the array, each a two-port RAM behind
+``gr_ram_2p``, so that the acquisition engine and the tracker each read one
+word a cycle while one word is written.
+
+Scheduling and spacing
+----------------------
+
+The matched filter's read-modify-write of a carrier's delay line and the
+tracker's read-modify-write of a carrier's context each close within 8
+cycles, because two samples of one carrier arrive at least 8 cycles apart
+and the tracker's scheduler never picks one carrier twice within 8 cycles.
+Neither needs a bypass.
