@@ -1,0 +1,187 @@
+import math
+
+import numpy as np
+import pytest
+
+from gr_dmd_model import (AcqRequest, channel_samples, example_settings, matched_filter,
+                          mf_gain, random_burst)
+from gr_dmd_model.acq import (COS_TABLE, CORDIC_TABLE, RSQRT_TABLE, SEGMENT_AMPLITUDE,
+                              SEGMENT_GAIN, SIN_TABLE, SQRT_TABLE, acquire, amplitude_gain,
+                              metrics, noise_floor_run, noise_floor_update,
+                              segment_correlations, timing_offset, vector_angle)
+
+
+def test_tables_follow_their_formulas():
+    assert list(CORDIC_TABLE) == [round(2 ** 24 * math.atan(2 ** -i) / (2 * math.pi))
+                                  for i in range(15)]
+    for k in range(256):
+        assert COS_TABLE[k] == math.floor(16384 * math.cos(2 * math.pi * k / 256) + 0.5)
+        assert SIN_TABLE[k] == math.floor(16384 * math.sin(2 * math.pi * k / 256) + 0.5)
+    for i in range(64, 257):
+        assert SQRT_TABLE[i] == round(256 * math.sqrt(i))
+        assert RSQRT_TABLE[i] == round(2 ** 18 / math.sqrt(i))
+    for g in range(2, 9):
+        assert SEGMENT_AMPLITUDE[g] == round(2 ** 16 / math.sqrt(g))
+        assert SEGMENT_GAIN[g] == round(2 ** 14 * math.sqrt(g))
+
+
+def test_cordic_angle():
+    rng = np.random.default_rng(1)
+    for _ in range(300):
+        magnitude = 2.0 ** rng.uniform(0, 40)
+        angle = rng.uniform(0, 1)
+        x = round(magnitude * math.cos(2 * math.pi * angle))
+        y = round(magnitude * math.sin(2 * math.pi * angle))
+        if x == 0 and y == 0:
+            continue
+        exact = (math.atan2(y, x) / (2 * math.pi)) % 1.0
+        error = (vector_angle(x, y) / 2 ** 24 - exact + 0.5) % 1.0 - 0.5
+        # a few LSBs of the 22-bit vector dominate for tiny vectors
+        assert abs(error) < (2e-5 if magnitude > 1000 else 0.02)
+    assert vector_angle(0, 0) == 0
+    assert vector_angle(-7, 0) == vector_angle(7, 0) + 2 ** 23
+
+
+def test_correlation_against_complex_sum():
+    rng = np.random.default_rng(2)
+    settings = example_settings(rng)
+    filtered = rng.integers(-2048, 2048, (400, 2))
+    codes = settings.preamble(2)
+    c_i, c_q = segment_correlations(filtered, 150, 5, codes)
+    x = filtered[:, 0] + 1j * filtered[:, 1]
+    a = (1 - 2 * (codes & 1)) + 1j * (1 - 2 * ((codes >> 1) & 1))
+    for row, t in enumerate(range(-11, 12)):
+        for g in range(len(codes) // 8):
+            p = np.arange(8 * g, 8 * g + 8)
+            value = np.sum(x[150 + t + 2 * p] * np.conj(a[p]))
+            assert (c_i[row, g], c_q[row, g]) == (value.real, value.imag)
+        expect = int(sum(abs(np.sum(x[150 + t + 2 * np.arange(8 * g, 8 * g + 8)]
+                                    * np.conj(a[8 * g:8 * g + 8]))) ** 2
+                         for g in range(len(codes) // 8)) + 0.5) >> 2
+        assert metrics(c_i, c_q)[row] == expect
+
+
+def test_saturated_metric_range():
+    settings = example_settings(preamble_segments=(8, 8, 8, 8))
+    codes = settings.preamble(0)
+    a_i = 1 - 2 * (codes & 1)
+    a_q = 1 - 2 * ((codes >> 1) & 1)
+    filtered = np.zeros((300, 2), dtype=np.int64)
+    filtered[100:228:2, 0] = 2048 * a_i
+    filtered[100:228:2, 1] = 2048 * a_q
+    c_i, c_q = segment_correlations(filtered, 100, 0, codes)
+    assert c_i[1].max() == 32768 and metrics(c_i, c_q)[1] == 2 ** 31
+
+
+def test_timing_offset_example_and_rounding():
+    assert timing_offset(10, 10, 10) == 0
+    assert timing_offset(0, 100, 100) == 2 ** 15
+    assert timing_offset(7, 20, 3) == -((4 << 15) // 30)
+    # a neighbour beyond the window above the peak
+    assert timing_offset(50, 40, 10) == -(1 << 15)
+    assert timing_offset(10, 40, 90) == 1 << 15
+    assert timing_offset(0, 0, 0) == 0 and timing_offset(5, 5, 5) == 0
+    request = AcqRequest(centre=1000, half_window=0, preamble=0, segments=2)
+    # T = 0 and d = -100 give position c - 1 and fraction 65,436
+    total = ((request.centre + 0) << 16) - 100
+    assert (total >> 16, total & 0xFFFF) == (999, 65436)
+
+
+def test_edge_peak_moves_half_a_sample_out():
+    settings = example_settings(threshold=0)
+    codes = settings.preamble(0)
+    filtered = np.zeros((500, 2), dtype=np.int64)
+    # the preamble sits one sample beyond the window's end
+    centre, h = 200, 4
+    first = centre + 2 * h + 1
+    rails = np.stack([1 - 2 * (codes & 1), 1 - 2 * ((codes >> 1) & 1)], axis=1)
+    filtered[first:first + 64:2] = 300 * rails
+    # the samples between the symbols carry half of each neighbour, like a shaped pulse
+    filtered[first - 1:first + 63:2] += 150 * rails
+    filtered[first + 1:first + 65:2] += 150 * rails
+    request = AcqRequest(centre=centre, half_window=h, preamble=0, segments=4)
+    trace = {}
+    result = acquire(filtered, request, settings, noise_floor=1, trace=trace)
+    assert trace["peak_offset"] == 2 * h
+    assert result.position == centre + 2 * h and result.fraction == 1 << 15
+
+
+def test_earliest_of_equal_peaks_and_zero_region():
+    settings = example_settings(threshold=256)
+    filtered = np.zeros((600, 2), dtype=np.int64)
+    request = AcqRequest(centre=300, half_window=16, preamble=0, segments=4)
+    trace = {}
+    result = acquire(filtered, request, settings, noise_floor=0, trace=trace)
+    assert trace["peak_offset"] == -32 and not result.detected and result.metric == 0
+
+
+@pytest.mark.parametrize("segments", [2, 4, 8])
+def test_amplitude_gain_of_exact_metric(segments):
+    for amplitude in (3, 16, 40, 256, 700, 2047):
+        m0 = 64 * segments * amplitude ** 2
+        got_amplitude, gain = amplitude_gain(m0, segments)
+        assert abs(got_amplitude - amplitude) <= max(1, 0.004 * amplitude)
+        assert gain == min(65535, gain)
+        if amplitude >= 16:
+            assert abs(gain - 2 ** 20 / amplitude) <= 0.004 * 2 ** 20 / amplitude + 1
+        else:
+            assert gain == 65535
+
+
+def test_detection_compare_is_exact():
+    settings = example_settings(threshold=1152)
+    filtered = np.zeros((400, 2), dtype=np.int64)
+    codes = settings.preamble(1)
+    filtered[200:232:2, 0] = 10 * (1 - 2 * (codes & 1))
+    filtered[200:232:2, 1] = 10 * (1 - 2 * ((codes >> 1) & 1))
+    request = AcqRequest(centre=200, half_window=2, preamble=1, segments=2)
+    m0 = acquire(filtered, request, settings, noise_floor=1 << 40).metric
+    assert m0 == 64 * 2 * 100
+    # M0 x 2^17 > R N P with P = 16
+    boundary = (m0 << 17) // (1152 * 16)
+    exact = (m0 << 17) % (1152 * 16) == 0
+    assert acquire(filtered, request, settings, boundary - 1).detected
+    assert acquire(filtered, request, settings, boundary).detected != exact
+    assert not acquire(filtered, request, settings, boundary + 1).detected
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_estimates_on_a_clean_channel(seed):
+    rng = np.random.default_rng(100 + seed)
+    settings = example_settings(rng, threshold=1152)
+    codes = settings.preamble(seed % 4)
+    burst = random_burst(rng, 700, preamble=codes, data_symbols=40,
+                         timing=rng.uniform(-15.5, 15.5), power_db=rng.uniform(-18, 0))
+    filtered = matched_filter(channel_samples(1100, burst, rng, esn0_db=30), settings.mf_coef, 6)
+    request = AcqRequest(centre=716, half_window=8, preamble=seed % 4,
+                         segments=settings.preamble_segments[seed % 4])
+    floor = noise_floor_run(filtered[:650], np.ones(650, bool), 6)
+    result = acquire(filtered, request, settings, floor)
+    assert result.detected
+    assert abs(result.position + result.fraction / 65536 - 716 - burst.timing) < 0.15
+    assert abs(result.freq / 65536 - burst.freq) < 0.0025
+    phase_error = (result.phase / 65536 - burst.phase + 0.5) % 1 - 0.5
+    # The phase is taken at the integer peak, and the intersymbol interference of the
+    # preamble at up to half a sample off the centre turns it by up to about 0.04 cycle.
+    assert abs(phase_error) < 0.06
+    amplitude = 1024 * 10 ** (burst.power_db / 20) / math.sqrt(2) * mf_gain(settings.mf_coef, 6)
+    assert 0.85 * amplitude < result.amplitude < 1.05 * amplitude
+
+
+def test_noise_floor_steps():
+    assert noise_floor_update(0, (3, 4), 8) == (25 * 256) >> 8
+    assert noise_floor_update(1000, (0, 0), 8) == 1000 + ((-1000) >> 8)
+    assert noise_floor_update(1, (0, 0), 8) == 0
+    samples = np.array([[3, 4], [0, 0], [30, 40], [1, 1]])
+    floor = 0
+    for sample, use in zip(samples, [True, False, True, True]):
+        floor = noise_floor_update(floor, sample, 2) if use else floor
+    assert noise_floor_run(samples, [True, False, True, True], 2) == floor
+    assert noise_floor_run(samples, [True] * 4, 2, hold=[True] * 4, floor=77) == 77
+
+
+def test_noise_floor_settles_on_sample_power():
+    rng = np.random.default_rng(9)
+    samples = np.rint(rng.normal(0, 100, (6000, 2))).astype(np.int64)
+    floor = noise_floor_run(samples, np.ones(6000, bool), 8)
+    assert abs(floor / 256 / 20000 - 1) < 0.25
