@@ -123,8 +123,31 @@ def timing_offset(m_minus, m_peak, m_plus):
     return q if n > 0 else -q
 
 
+def interpolation_weight(m_minus, m_peak, m_plus):
+    """(m, side): C'_g lies m / 16 of a sample from the peak towards offset T + side.
+
+    m = min(8, floor((16 |n| + D) / (2 D))), close to 16 |d| / 2^16 rounded. A neighbour
+    beyond the window above the peak (D <= 0) gives m = 8. With n = 0, m = 0 and side is +1.
+    """
+    n = int(m_plus) - int(m_minus)
+    d = 2 * int(m_peak) - int(m_minus) - int(m_plus)
+    if n == 0:
+        return 0, 1
+    side = 1 if n > 0 else -1
+    if d <= 0:
+        return 8, side
+    return min(8, (16 * abs(n) + d) // (2 * d)), side
+
+
+def interpolated_correlations(c_i, c_q, c_i_side, c_q_side, weight):
+    """C'_g = ((16 - m) C_g(T) + m C_g(T + side) + 8) >> 4 for each segment and rail."""
+    def blend(here, there):
+        return [((16 - weight) * int(a) + weight * int(b) + 8) >> 4 for a, b in zip(here, there)]
+    return blend(c_i, c_i_side), blend(c_q, c_q_side)
+
+
 def frequency(c_i, c_q):
-    """(freq, r): freq in 2^-16 cycle a symbol and r the signed angle of R, from C_g at the peak."""
+    """(freq, r): freq in 2^-16 cycle a symbol and r the signed angle of R, from the C'_g."""
     c_i = [int(v) for v in c_i]
     c_q = [int(v) for v in c_q]
     r_i = sum(c_i[g + 1] * c_i[g] + c_q[g + 1] * c_q[g] for g in range(len(c_i) - 1))
@@ -134,7 +157,7 @@ def frequency(c_i, c_q):
 
 
 def phase(c_i, c_q, r):
-    """Phase at symbol 0 in 2^-16 cycle from the segment correlations at the peak."""
+    """Phase at symbol 0 in 2^-16 cycle from the segment correlations C'_g."""
     s_i = s_q = 0
     for g, (ci, cq) in enumerate(zip(c_i, c_q)):
         k = ((g * r + (1 << 15)) >> 16) % 256
@@ -145,9 +168,14 @@ def phase(c_i, c_q, r):
     return ((16 * s - 7 * r + (1 << 11)) >> 12) % (1 << 16)
 
 
-def amplitude_gain(m_peak, segments):
-    """(amplitude, gain) from M0 through the normalization and the tables."""
-    v = int(m_peak)
+def amplitude_base(m_peak, d):
+    """V = M0 + floor(M0 |d| / 2^17), the peak metric scaled up for the timing offset."""
+    return int(m_peak) + ((int(m_peak) * abs(int(d))) >> 17)
+
+
+def amplitude_gain(v, segments):
+    """(amplitude, gain) from V through the normalization and the tables."""
+    v = int(v)
     b = v.bit_length()
     e = b - 8 if b % 2 == 0 else b - 7
     i = (v + (1 << (e - 1))) >> e if e > 0 else v << (-e)
@@ -171,7 +199,8 @@ def acquire(filtered, request, settings, noise_floor, base=0, trace=None):
     covering at least c - 2H - 1 .. c + 2H + 2P - 1. request: AcqRequest (centre c = start + 16,
     half_window, preamble, segments). settings: Settings (preamble table, THRESHOLD).
     noise_floor: the carrier's floor N when the request is taken. trace: an optional dict that
-    receives the metrics and correlations.
+    receives the metrics and correlations, and for a detected burst d, r, the interpolation
+    weight and side, the C'_g (c_i_est, c_q_est) and V.
     """
     segments = int(request.segments)
     codes = settings.preamble_symbols[request.preamble][:SEGMENT_LEN * segments]
@@ -190,13 +219,22 @@ def acquire(filtered, request, settings, noise_floor, base=0, trace=None):
 
     d = timing_offset(m[peak - 1], m0, m[peak + 1])
     total = ((int(request.centre) + t_peak) << 16) + d
-    freq, r = frequency(c_i[peak], c_q[peak])
-    amplitude, gain = amplitude_gain(m0, segments)
+
+    # frequency and phase at the estimated timing
+    weight, side = interpolation_weight(m[peak - 1], m0, m[peak + 1])
+    c_i_est, c_q_est = interpolated_correlations(c_i[peak], c_q[peak], c_i[peak + side],
+                                                 c_q[peak + side], weight)
+    freq, r = frequency(c_i_est, c_q_est)
+    phase_est = phase(c_i_est, c_q_est, r)
+
+    v = amplitude_base(m0, d)
+    amplitude, gain = amplitude_gain(v, segments)
     if trace is not None:
-        trace.update(d=d, r=r)
+        trace.update(d=d, r=r, weight=weight, side=side, c_i_est=c_i_est, c_q_est=c_q_est,
+                     v=v)
     return AcqResponse(detected=True, position=(total >> 16) & INDEX_MASK,
-                       fraction=total & 0xFFFF, freq=freq, phase=phase(c_i[peak], c_q[peak], r),
-                       gain=gain, amplitude=amplitude, metric=m0, carrier=request.carrier,
+                       fraction=total & 0xFFFF, freq=freq, phase=phase_est, gain=gain,
+                       amplitude=amplitude, metric=m0, carrier=request.carrier,
                        slot=request.slot)
 
 

@@ -6,9 +6,11 @@ import pytest
 from gr_dmd_model import (AcqRequest, channel_samples, example_settings, matched_filter,
                           mf_gain, random_burst)
 from gr_dmd_model.acq import (COS_TABLE, CORDIC_TABLE, RSQRT_TABLE, SEGMENT_AMPLITUDE,
-                              SEGMENT_GAIN, SIN_TABLE, SQRT_TABLE, acquire, amplitude_gain,
-                              metrics, noise_floor_run, noise_floor_update,
-                              segment_correlations, timing_offset, vector_angle)
+                              SEGMENT_GAIN, SIN_TABLE, SQRT_TABLE, acquire, amplitude_base,
+                              amplitude_gain, frequency, interpolated_correlations,
+                              interpolation_weight, metrics, noise_floor_run,
+                              noise_floor_update, phase, segment_correlations, timing_offset,
+                              vector_angle)
 
 
 def test_tables_follow_their_formulas():
@@ -105,6 +107,111 @@ def test_edge_peak_moves_half_a_sample_out():
     assert trace["peak_offset"] == 2 * h
     assert result.position == centre + 2 * h and result.fraction == 1 << 15
 
+    # D <= 0 here, so the correlations are the mean of the peak's and the outer neighbour's
+    row = trace["peak_offset"] + 2 * h + 1
+    m = trace["metrics"]
+    assert 2 * m[row] - m[row - 1] - m[row + 1] <= 0
+    assert (trace["weight"], trace["side"]) == (8, 1)
+    for rail in ("c_i", "c_q"):
+        here, there = trace[rail][row], trace[rail][row + 1]
+        assert trace[rail + "_est"] == [(int(a) + int(b) + 1) >> 1 for a, b in zip(here, there)]
+    assert trace["v"] == m[row] + (m[row] >> 2)
+
+
+def test_interpolation_weight():
+    # no slope: the correlations at the peak itself
+    assert interpolation_weight(10, 40, 10) == (0, 1)
+    assert interpolation_weight(0, 0, 0)[0] == 0
+    # m = min(8, floor((16 |n| + D) / (2 D)))
+    assert interpolation_weight(30, 40, 34) == (min(8, (16 * 4 + 16) // 32), 1)
+    assert interpolation_weight(34, 40, 30) == (2, -1)
+    assert interpolation_weight(0, 100, 100) == (8, 1)
+    assert interpolation_weight(100, 100, 0) == (8, -1)
+    # D <= 0 at a window edge, and 0 < D <= |n|, both give 8
+    assert interpolation_weight(50, 40, 10) == (8, -1)
+    assert interpolation_weight(10, 40, 90) == (8, 1)
+    assert interpolation_weight(10, 40, 70) == (8, 1)
+    # m is 16 |d| / 2^16 rounded, wherever d is not truncated towards a half
+    rng = np.random.default_rng(11)
+    for _ in range(2000):
+        m_peak = int(rng.integers(1, 1 << 31))
+        m_minus, m_plus = (int(v) for v in rng.integers(0, m_peak + 1, 2))
+        weight, side = interpolation_weight(m_minus, m_peak, m_plus)
+        n = m_plus - m_minus
+        denominator = 2 * m_peak - m_minus - m_plus
+        if n == 0:
+            assert weight == 0
+            continue
+        exact = 8 * abs(n) / denominator
+        assert side == (1 if n > 0 else -1)
+        if abs(exact - round(exact)) > 1e-6:
+            assert weight == min(8, round(exact))
+        d = timing_offset(m_minus, m_peak, m_plus)
+        assert abs(weight - min(8, 16 * abs(d) / 2 ** 16)) <= 0.5 + 1e-3
+
+
+def test_interpolated_correlations_ends_and_rounding():
+    here = [100, -100, 32768, -32768, 7, -7, 0, 1]
+    there = [-60, 61, 32768, -32768, 8, -8, 1, 0]
+    # m = 0 keeps C_g(T)
+    assert interpolated_correlations(here, here, there, there, 0) == (here, here)
+    # m = 8 is the mean with the half rounded up
+    mean = [20, -19, 32768, -32768, 8, -7, 1, 1]
+    assert interpolated_correlations(here, there, there, here, 8) == (mean, mean)
+    # the floor shift after adding 8: (12 x 100 + 4 x -60 + 8) >> 4 = 60
+    c_i, c_q = interpolated_correlations([100], [-100], [-60], [60], 4)
+    assert (c_i, c_q) == ([60], [-60])
+    # (15 x -7 + 1 x -8 + 8) >> 4 = floor(-105 / 16) = -7
+    assert interpolated_correlations([-7], [0], [-8], [0], 1) == ([-7], [0])
+    # C' stays within 17 bits
+    for weight in range(9):
+        c_i, c_q = interpolated_correlations([32768, -32768], [-32768, 32768],
+                                             [32768, -32768], [-32768, 32768], weight)
+        assert max(map(abs, c_i + c_q)) <= 32768
+
+
+def test_amplitude_base():
+    # d = 0 keeps M0, |d| = 2^15 adds a quarter, both signs alike
+    assert amplitude_base(123456, 0) == 123456
+    assert amplitude_base(123456, 1 << 15) == 123456 + 30864
+    assert amplitude_base(123457, -(1 << 15)) == 123457 + 30864
+    assert amplitude_base(1, 1 << 15) == 1
+    assert amplitude_base(1000, 131) == 1000 + (1000 * 131 >> 17)
+    # the largest metric gives the largest V, still inside the tables
+    assert amplitude_base(1 << 31, 1 << 15) == (1 << 31) + (1 << 29)
+    amplitude, gain = amplitude_gain((1 << 31) + (1 << 29), 8)
+    assert amplitude == (SQRT_TABLE[160] * SEGMENT_AMPLITUDE[8] + (1 << 14)) >> 15
+    assert gain == min(65535, (RSQRT_TABLE[160] * SEGMENT_GAIN[8] + (1 << 20)) >> 21)
+    assert amplitude_gain(1, 2) == ((SQRT_TABLE[64] * SEGMENT_AMPLITUDE[2] + (1 << 29)) >> 30,
+                                    65535)
+
+
+def test_estimates_use_the_interpolated_correlations():
+    rng = np.random.default_rng(12)
+    settings = example_settings(rng, threshold=0)
+    found = set()
+    for trial in range(40):
+        segments = settings.preamble_segments[trial % 4]
+        request = AcqRequest(centre=300, half_window=int(rng.integers(0, 9)),
+                             preamble=trial % 4, segments=segments)
+        filtered = rng.integers(-2048, 2048, (700, 2))
+        trace = {}
+        result = acquire(filtered, request, settings, noise_floor=0, trace=trace)
+        row = trace["peak_offset"] + 2 * request.half_window + 1
+        m = trace["metrics"]
+        weight, side = interpolation_weight(m[row - 1], m[row], m[row + 1])
+        found.add(weight)
+        c_i, c_q = interpolated_correlations(trace["c_i"][row], trace["c_q"][row],
+                                             trace["c_i"][row + side], trace["c_q"][row + side],
+                                             weight)
+        freq, r = frequency(c_i, c_q)
+        assert (result.freq, result.phase) == (freq, phase(c_i, c_q, r))
+        d = timing_offset(m[row - 1], m[row], m[row + 1])
+        v = amplitude_base(m[row], d)
+        assert (result.amplitude, result.gain) == amplitude_gain(v, segments)
+        assert result.metric == m[row]
+    assert len(found) >= 4
+
 
 def test_earliest_of_equal_peaks_and_zero_region():
     settings = example_settings(threshold=256)
@@ -161,11 +268,32 @@ def test_estimates_on_a_clean_channel(seed):
     assert abs(result.position + result.fraction / 65536 - 716 - burst.timing) < 0.15
     assert abs(result.freq / 65536 - burst.freq) < 0.0025
     phase_error = (result.phase / 65536 - burst.phase + 0.5) % 1 - 0.5
-    # The phase is taken at the integer peak, and the intersymbol interference of the
-    # preamble at up to half a sample off the centre turns it by up to about 0.04 cycle.
-    assert abs(phase_error) < 0.06
+    assert abs(phase_error) < 0.03
     amplitude = 1024 * 10 ** (burst.power_db / 20) / math.sqrt(2) * mf_gain(settings.mf_coef, 6)
-    assert 0.85 * amplitude < result.amplitude < 1.05 * amplitude
+    assert 0.92 * amplitude < result.amplitude < 1.08 * amplitude
+
+
+def test_half_sample_timing_estimates():
+    # Half a sample off the peak the correlations at the integer peak gave a frequency
+    # error of about 1.2e-3 cycle a symbol rms and an amplitude up to 13 % low.
+    rng = np.random.default_rng(300)
+    settings = example_settings(rng, threshold=1152, preamble_segments=(4, 4, 4, 4))
+    freq_errors, amplitude_errors = [], []
+    for trial in range(40):
+        codes = settings.preamble(trial % 4)
+        burst = random_burst(rng, 700, preamble=codes, data_symbols=40,
+                             timing=int(rng.integers(-8, 8)) + 0.5, power_db=-6.0)
+        samples = channel_samples(1100, burst, rng, esn0_db=60)
+        filtered = matched_filter(samples, settings.mf_coef, 6)
+        request = AcqRequest(centre=716, half_window=8, preamble=trial % 4, segments=4)
+        floor = noise_floor_run(filtered[:650], np.ones(650, bool), 6)
+        result = acquire(filtered, request, settings, floor)
+        assert result.detected
+        freq_errors.append(result.freq / 65536 - burst.freq)
+        amplitude = 1024 * 10 ** (-6 / 20) / math.sqrt(2) * mf_gain(settings.mf_coef, 6)
+        amplitude_errors.append(result.amplitude / amplitude - 1)
+    assert np.std(freq_errors) < 6e-4 and np.max(np.abs(freq_errors)) < 2.5e-3
+    assert np.max(np.abs(amplitude_errors)) < 0.07
 
 
 def test_noise_floor_steps():
