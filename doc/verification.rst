@@ -142,8 +142,9 @@ abort and reset in mid-burst                  test_depuncture, test_siso_window,
 Formal proofs
 -------------
 
-SymbiYosys proves two properties at small sizes, in the suites
-``formal/agen`` and ``formal/ext_mem``. The harnesses hold immediate
+SymbiYosys proves the interleaver, the extrinsic memory and the gateway DMA
+at small sizes, in the suites ``formal/agen``, ``formal/ext_mem``,
+``formal/dma_rd`` and ``formal/dma_wr``. The harnesses hold immediate
 assertions only. Each property is also written as concurrent SVA in the RTL
 (the right-hand column), and those assertions run in every simulation.
 
@@ -154,6 +155,46 @@ cycles covers the whole job, because every window has finished by cycle
 N + 1. The extrinsic memory harness has four windows and banks of four
 words, a free window count of 1 to 4, and free request streams on every
 port.
+
+The DMA harnesses put the units against a free AXI slave that obeys the
+protocol: any latency on every channel, R beats of the two IDs interleaved
+in any way, B responses of the two IDs in any order, and an error on any R
+beat or B response. The units are built smaller than in the gateway, through
+parameters whose defaults are the gateway's sizes:
+
+- ``dma_rd`` holds ``gr_dma_rd`` and ``gr_dma_rd_port`` with two input
+  bursts outstanding, bursts of up to 4 beats and a buffer of 8 beats.
+  A model of the descriptor reader keeps one 4-beat read in flight. A model
+  of the loader holds its request until it takes the job's first beat or an
+  abort drops the job, and raises the next one only after the job's last
+  value and only for a slot that was allocated again. Lengths and K are
+  free up to 255 bytes, aborts and QUIESCE come at any cycle, and the loader
+  stalls at random. Every input beat carries the generation of its job and
+  its index in the job, so the harness can tell whose beat it sees.
+- ``dma_wr`` holds ``gr_dma_wr``, ``gr_dma_status`` and ``gr_dma_wr_port``
+  with bursts of up to 4 beats, two output bursts and two status writes
+  without a response and a steering FIFO of 4. A model of the output stage
+  sends jobs in order, each a decoded stream of 1 to 8 beats followed by its
+  status, or a status alone.
+
+The ``beats`` and ``drain`` tasks of ``dma_wr`` assume the accounting
+properties that its ``counts`` task proves, so that induction need not find
+them again. The QUIESCE tasks let the slave answer at once from the QUIESCE
+cycle on. It
+takes every address and W beat and returns an R beat or a B response in
+every cycle in which one is owed. The bound then follows:
+
+- The read side is idle BURSTS x MAX_BEATS + 4 cycles after the QUIESCE
+  cycle (12 in the harness, 68 in the gateway).
+- On the write side, the beats and responses still owed, with an address on
+  the bus counted as its beats and its response, fall in every cycle.
+  DMA_IDLE therefore rises at most OPEN_BURSTS x (MAX_BEATS + 1) +
+  2 x STATUS_WRITES + 1 cycles after the QUIESCE cycle (15 in the harness,
+  145 in the gateway).
+
+In simulation, ``a_idle_after_drain`` counts only the cycles after QUIESCE
+in which the slave held nothing up, and expects DMA_IDLE once 145 such
+cycles have passed.
 
 .. list-table::
    :header-rows: 1
@@ -201,6 +242,77 @@ port.
      - Every queue head is granted within W_eff - 1 cycles.
      - unbounded (abc pdr)
      - ``a_rd_stall_bound``, ``a_wr_stall_bound``
+   * - dma_rd counts
+     - Every R beat of an input read was reserved, the buffer never holds
+       more than it promised, and RREADY is high while a beat is owed. The
+       reserved beats and the outstanding bursts of the reader and of the
+       port equal those the slave still owes. Every started input job ends
+       exactly once. Under QUIESCE no new address is shown, and the port
+       is idle only when nothing is owed.
+     - unbounded (abc pdr)
+     - ``a_reserved_covers_beat``, ``a_buffer_room``, ``a_credit_bound``,
+       ``a_reserved_with_bursts``, ``a_bursts_bound``,
+       ``a_burst_end_expected``, ``a_discard_bound``, ``a_job_ends_once``
+       (gr_dma_rd), ``a_rready_while_owed``, ``a_response_expected``,
+       ``a_burst_bound``, ``a_no_new_address_in_quiesce``,
+       ``a_idle_nothing_owed`` (gr_dma_rd_port),
+       ``a_no_read_address_in_quiesce`` (gr_dma)
+   * - dma_rd jobs
+     - The skip count equals the bursts of dropped jobs still outstanding.
+       After a read error or an abort no beat of the dropped job is kept or
+       sent to the loader. A job sends its own beats in order and all of
+       its data, and the beats removed after an abort are never those of a
+       job started later.
+     - bounded, depth 18
+     - ``a_skip_bound``, ``a_keep_owed``, ``a_discard_only_old``,
+       ``a_send_only_fresh``, ``a_job_data_complete`` (gr_dma_rd)
+   * - dma_rd drain
+     - With the slave answering from QUIESCE on, the read port is idle 12
+       cycles after the QUIESCE cycle.
+     - unbounded (abc pdr)
+     - ``a_idle_after_drain`` (gr_dma)
+   * - dma_rd cover
+     - An abort whose buffered beats are still being removed when the next
+       job starts, a read error with bursts still to skip, two bursts to
+       skip, a fully promised buffer and an idle port with a read left
+       inside the reader under QUIESCE are all reachable.
+     - cover, depth 16
+     - none
+   * - dma_wr counts
+     - Every address gets exactly one response, counted by its own
+       requester. The outstanding addresses, the W beats owed and the
+       steering FIFO of the port, and the open bursts of both writers,
+       equal those of the slave's record, and W goes to the requester of
+       the oldest address. Under QUIESCE no new address is shown, and the
+       port is idle only when nothing is owed.
+     - unbounded (abc pdr)
+     - ``a_b_expected``, ``a_owed_with_steer``, ``a_outstanding_bound``,
+       ``a_owed_bound``, ``a_steer_room``, ``a_w_after_address``,
+       ``a_idle_nothing_owed`` (gr_dma_wr_port), ``a_b_expected``,
+       ``a_b_after_w`` (gr_dma_wr), ``a_b_expected``, ``a_answers_bound``
+       (gr_dma_status), ``a_no_write_address_in_quiesce`` (gr_dma)
+   * - dma_wr beats
+     - Every address gets exactly its beats, with WLAST on the last.
+     - unbounded, k-induction with k = 4
+     - ``a_wlast_count`` (gr_dma_wr_port)
+   * - dma_wr jobs
+     - Every decoded job gets exactly one completion, which finds room in
+       its FIFO, and its status is written only after it.
+     - bounded, depth 24
+     - ``a_done_once`` (gr_dma_wr), ``a_done_room``,
+       ``a_decoded_after_done`` (gr_dma_status)
+   * - dma_wr drain
+     - With the slave answering from QUIESCE on, the work left falls in
+       every cycle and the write port is idle 15 cycles after the QUIESCE
+       cycle.
+     - unbounded, k-induction with k = 4
+     - ``a_idle_after_drain`` (gr_dma)
+   * - dma_wr cover
+     - Both output bursts open with a status write outstanding, an idle
+       port under QUIESCE after two decoded jobs, a failed write reported
+       in a post, and three bursts in the steering FIFO are all reachable.
+     - cover, depth 20
+     - none
 
 Coverage
 --------

@@ -101,6 +101,8 @@ module gr_dma #(
   localparam int unsigned InputId = 1;
   localparam int unsigned OutputId = 0;
   localparam int unsigned StatusId = 1;
+  localparam int unsigned OutputBursts = 8;  // output addresses without a response
+  localparam int unsigned StatusWrites = 4;  // status writes from address to slot release
 
   // QUIESCE
 
@@ -310,7 +312,8 @@ module gr_dma #(
   logic status_busy;
 
   gr_dma_wr #(
-    .CFG(CFG)
+    .CFG        (CFG),
+    .OPEN_BURSTS(OutputBursts)
   ) u_wr (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -339,7 +342,8 @@ module gr_dma #(
   // STATUS WRITER
 
   gr_dma_status #(
-    .CFG(CFG)
+    .CFG          (CFG),
+    .STATUS_WRITES(StatusWrites)
   ) u_status (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -389,6 +393,32 @@ module gr_dma #(
       m_axi_awvalid_o && !m_axi_awready_i
   ))
   else $error("write address offered after QUIESCE");
+
+  // Cycles since QUIESCE in which the slave held nothing up: it took every address and W beat
+  // offered and gave an R beat or a B response whenever one was owed. Once the slave has
+  // answered that long, every transaction has drained.
+  localparam int unsigned ReadDrain = DmaRdBursts * AxiMaxBeats + DescBeats;
+  localparam int unsigned WriteDrain = OutputBursts * (AxiMaxBeats + 1) + 2 * StatusWrites + 1;
+  localparam int unsigned DrainCycles = (ReadDrain > WriteDrain) ? ReadDrain : WriteDrain;
+
+  logic                             answered;
+  logic [$clog2(DrainCycles+1)-1:0] drain_age_q;
+
+  assign answered = (!m_axi_arvalid_o || m_axi_arready_i) && (!m_axi_awvalid_o || m_axi_awready_i)
+      && (!m_axi_wvalid_o || m_axi_wready_i) && (u_rd_port.bursts_q == '0 || m_axi_rvalid_i)
+      && (int'(u_wr_port.outstanding_q) == int'(u_wr_port.steer_level) || m_axi_bvalid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_age_q <= '0;
+    end else if (quiesce && answered && 32'(drain_age_q) < DrainCycles) begin
+      drain_age_q <= drain_age_q + 1'b1;
+    end
+  end
+
+  a_idle_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(drain_age_q) == DrainCycles |-> idle_o)
+  else $error("DMA not idle after QUIESCE with the slave answering");
 
   if (!CFG.has_dma) begin : g_config_check
     $error("the DMA belongs to a build with has_dma set");

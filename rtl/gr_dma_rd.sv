@@ -1,6 +1,9 @@
 // Input reader: reads the soft values of the job at the loader's head and streams them to it.
 module gr_dma_rd #(
-  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG = gr_ctc_pkg::GR_CFG_GATEWAY
+  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG          = gr_ctc_pkg::GR_CFG_GATEWAY,
+  parameter int unsigned             BUFFER_DEPTH = 32,                          // AXI beats
+  parameter int unsigned             BURSTS       = gr_ctc_pkg::DmaRdBursts,
+  parameter int unsigned             MAX_BEATS    = gr_ctc_pkg::AxiMaxBeats
 ) (
   input  logic                                                       clk_i,
   input  logic                                                       rst_ni,
@@ -33,13 +36,13 @@ module gr_dma_rd #(
 
   import gr_ctc_pkg::*;
 
-  localparam int unsigned BufferDepth = 32;  // AXI beats
+  localparam int unsigned BufferDepth = BUFFER_DEPTH;
   localparam int unsigned LevelWidth = $clog2(BufferDepth + 1);
   localparam int unsigned AmountWidth = SoftCountWidth;  // bytes read, at most K
   localparam int unsigned BeatShift = $clog2(AxiBeatBytes);
   localparam int unsigned BeatCountWidth = AmountWidth - BeatShift + 1;
-  localparam int unsigned BurstCountWidth = $clog2(DmaRdBursts + 1);
-  localparam int unsigned BurstBeatsWidth = $clog2(AxiMaxBeats + 1);
+  localparam int unsigned BurstCountWidth = $clog2(BURSTS + 1);
+  localparam int unsigned BurstBeatsWidth = $clog2(MAX_BEATS + 1);
   localparam int unsigned PageBeats = 4096 / AxiBeatBytes;
   localparam int unsigned PageWidth = $clog2(PageBeats);
   localparam int unsigned Lanes = AxisSoftLanes;
@@ -133,7 +136,7 @@ module gr_dma_rd #(
   assign page_room = (PageWidth + 1)'(PageBeats) - (PageWidth + 1)'(ar_addr_q[PageWidth+3:4]);
 
   always_comb begin
-    burst_beats = burst_beats_t'(AxiMaxBeats);
+    burst_beats = burst_beats_t'(MAX_BEATS);
     if (ar_left_q < beat_count_t'(burst_beats)) burst_beats = burst_beats_t'(ar_left_q);
     if (page_room < (PageWidth + 1)'(burst_beats)) burst_beats = burst_beats_t'(page_room);
   end
@@ -143,7 +146,7 @@ module gr_dma_rd #(
   assign fits = committed + (LevelWidth + 1)'(burst_beats) <= (LevelWidth + 1)'(BufferDepth);
   assign stop = abort_i || error_now;
   assign raise = ar_active_q && !req_valid_q && !quiesce_i && !stop
-                 && bursts_q < burst_count_t'(DmaRdBursts) && fits;
+                 && bursts_q < burst_count_t'(BURSTS) && fits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,7 +414,7 @@ module gr_dma_rd #(
   else $error("input beat that no burst reserved");
 
   a_bursts_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bursts_q <= burst_count_t'(DmaRdBursts));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bursts_q <= burst_count_t'(BURSTS));
 
   a_skip_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skip_q <= bursts_q);
@@ -435,6 +438,69 @@ module gr_dma_rd #(
   a_burst_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       raise |-> burst_beats != '0 && (PageWidth + 1)'(burst_beats) <= page_room);
+
+  a_burst_end_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_end |-> bursts_q != '0)
+  else $error("last input beat with no burst outstanding");
+
+  a_reserved_with_bursts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (reserved_q == '0) == (bursts_q == '0)
+      && int'(reserved_q) >= int'(bursts_q) && int'(reserved_q) <= int'(bursts_q) * MAX_BEATS);
+
+  // Entries pushed since the last abort, and the beats kept and sent for the current job
+  level_t      fresh_q;
+  logic        failed_q;  // the current job met a read error
+  beat_count_t kept_q;
+  beat_count_t beats_q;
+  amount_t     sent_q;  // stream data beats
+  logic        old_entry;
+  amount_t     sent_due;
+
+  assign old_entry = level != fresh_q;
+  assign sent_due  = amount_t'(((AmountWidth + 1)'(current_q.amount) + (AmountWidth + 1)'(7)) >> 3);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q  <= '0;
+      failed_q <= 1'b0;
+      kept_q   <= '0;
+      beats_q  <= '0;
+      sent_q   <= '0;
+    end else begin
+      fresh_q <= abort_i ? '0 : fresh_q + level_t'(keep) - level_t'(pop && !old_entry);
+      if (error_now) failed_q <= 1'b1;
+      if (keep) kept_q <= kept_q + 1'b1;
+      if (emit && send_data) sent_q <= sent_q + 1'b1;
+      if (start) begin
+        failed_q <= 1'b0;
+        kept_q   <= '0;
+        beats_q  <= beats;
+        sent_q   <= '0;
+      end
+    end
+  end
+
+  a_keep_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep |-> current_valid_q && !failed_q && kept_q < beats_q)
+  else $error("input beat kept for a dropped job or past the job's reads");
+
+  a_discard_only_old :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q == level - fresh_q)
+  else $error("discard count differs from the entries buffered before the abort");
+
+  a_send_only_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && (send_data || send_error) |-> !old_entry);
+
+  a_job_ends_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_end |-> current_valid_q);
+
+  a_job_data_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_end && !send_error |-> sent_q + amount_t'(send_data) == sent_due)
+  else $error("input job ended before or after all its values");
 
   if (!CFG.has_dma || AxiDataWidth != 2 * AxisDataWidth || SoftWidth != 8) begin : g_config_check
     $error("an AXI beat must hold two stream beats of one-byte values");

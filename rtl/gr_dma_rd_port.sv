@@ -1,6 +1,7 @@
 // AXI4 read port of the DMA: address arbitration, response steering by ID and burst tracking.
 module gr_dma_rd_port #(
-  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG = gr_ctc_pkg::GR_CFG_GATEWAY
+  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG          = gr_ctc_pkg::GR_CFG_GATEWAY,
+  parameter int unsigned             INPUT_BURSTS = gr_ctc_pkg::DmaRdBursts
 ) (
   input  logic                                                     clk_i,
   input  logic                                                     rst_ni,
@@ -34,7 +35,7 @@ module gr_dma_rd_port #(
   import gr_ctc_pkg::*;
 
   localparam int unsigned Requesters = 2;
-  localparam int unsigned MaxBursts = DmaRdBursts + 1;  // input reads and one descriptor read
+  localparam int unsigned MaxBursts = INPUT_BURSTS + 1;  // input reads and one descriptor read
   localparam int unsigned BurstCountWidth = $clog2(MaxBursts + 1);
   localparam logic [2:0] BeatSize = 3'($clog2(AxiBeatBytes));
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -184,6 +185,13 @@ module gr_dma_rd_port #(
 
   a_burst_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(bursts_q) <= MaxBursts);
+
+  a_rready_while_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bursts_q != '0 |-> m_axi_rready_o);
+
+  a_idle_nothing_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      idle_o |-> !m_axi_arvalid_o && bursts_q == '0);
 
   if (!CFG.has_dma) begin : g_config_check
     $error("the read port belongs to a build with a DMA");

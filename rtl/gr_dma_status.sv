@@ -1,6 +1,7 @@
 // DMA status writer: status beat per job after its output, then the post and the slot release.
 module gr_dma_status #(
-  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG = gr_ctc_pkg::GR_CFG_GATEWAY
+  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG = gr_ctc_pkg::GR_CFG_GATEWAY,
+  parameter int unsigned STATUS_WRITES = 4  // from the address to the slot release
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
@@ -35,7 +36,7 @@ module gr_dma_status #(
   import gr_ctc_pkg::*;
 
   localparam int unsigned IntakeDepth = 2;
-  localparam int unsigned StatusWrites = 4;  // from the address to the slot release
+  localparam int unsigned StatusWrites = STATUS_WRITES;
   localparam int unsigned StatusBits = $bits(status_t);
 
   typedef struct packed {
@@ -247,6 +248,13 @@ module gr_dma_status #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_valid_i |-> answer_ready && answer_level < result_level - w_level)
   else $error("status write response before its data or with none outstanding");
+
+  a_answers_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer_level <= result_level && w_level <= result_level - answer_level);
+
+  a_decoded_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_take && decoded |-> done_valid);
 
   if (!CFG.has_dma) begin : g_build_check
     $error("the status writer belongs to a build with a DMA");

@@ -1,6 +1,9 @@
 // DMA output writer: decoded stream to AXI write bursts at the job's output address.
 module gr_dma_wr #(
-  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG = gr_ctc_pkg::GR_CFG_GATEWAY
+  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG = gr_ctc_pkg::GR_CFG_GATEWAY,
+  parameter int unsigned MAX_BEATS = gr_ctc_pkg::AxiMaxBeats,
+  parameter int unsigned CLOSED_BURSTS = 4,  // complete bursts waiting for their address
+  parameter int unsigned OPEN_BURSTS = 8  // addresses issued without a response
 ) (
   input  logic                                                        clk_i,
   input  logic                                                        rst_ni,
@@ -34,10 +37,10 @@ module gr_dma_wr #(
 
   localparam int unsigned HalfBeatWidth = AxisDataWidth;
   localparam int unsigned HalfBeatBytes = HalfBeatWidth / 8;
-  localparam int unsigned BufferBeats = 2 * AxiMaxBeats;  // two whole bursts
-  localparam int unsigned ClosedBursts = 4;  // complete bursts waiting for their address
-  localparam int unsigned OpenBursts = 8;  // addresses issued without a response
-  localparam int unsigned BurstLenWidth = $clog2(AxiMaxBeats);
+  localparam int unsigned BufferBeats = 2 * MAX_BEATS;  // two whole bursts
+  localparam int unsigned ClosedBursts = CLOSED_BURSTS;
+  localparam int unsigned OpenBursts = OPEN_BURSTS;
+  localparam int unsigned BurstLenWidth = $clog2(MAX_BEATS);
   localparam int unsigned PageBits = 12;  // 4 KB
 
   typedef logic [BurstLenWidth-1:0] burst_len_t;
@@ -105,7 +108,7 @@ module gr_dma_wr #(
 
   assign slot_o = slot_t'(s_axis_tuser_i);
   assign beat_addr = job_open_q ? next_addr_q : slot_i.out_addr;
-  assign burst_close = s_axis_tlast_i || burst_count_q == burst_len_t'(AxiMaxBeats - 1)
+  assign burst_close = s_axis_tlast_i || burst_count_q == burst_len_t'(MAX_BEATS - 1)
       || beat_addr[PageBits-1:4] == '1;
 
   always_comb begin
@@ -333,6 +336,22 @@ module gr_dma_wr #(
 
   a_b_after_w :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> open_level > w_burst_level);
+
+  // Jobs whose last burst has closed and that have not yet signalled their completion
+  logic [DmaSlotWidth:0] jobs_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_open_q <= '0;
+    end else begin
+      jobs_open_q <= jobs_open_q + (DmaSlotWidth + 1)'(emit && s_axis_tlast_i)
+          - (DmaSlotWidth + 1)'(done_valid_q);
+    end
+  end
+
+  a_done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_q |-> jobs_open_q != '0)
+  else $error("output completion with no job closed");
 
   if (!CFG.has_dma) begin : g_build_check
     $error("the output writer belongs to a build with a DMA");

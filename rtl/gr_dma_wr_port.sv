@@ -1,6 +1,7 @@
 // AXI4 write port shared by the output writer (AWID 0) and the status writer (AWID 1).
 module gr_dma_wr_port #(
-  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG = gr_ctc_pkg::GR_CFG_GATEWAY
+  parameter gr_ctc_pkg::gr_ctc_cfg_t CFG = gr_ctc_pkg::GR_CFG_GATEWAY,
+  parameter int unsigned STEER_DEPTH = 16  // bursts granted, W not finished
 ) (
   input  logic                                                     clk_i,
   input  logic                                                     rst_ni,
@@ -43,7 +44,7 @@ module gr_dma_wr_port #(
   import gr_ctc_pkg::*;
 
   localparam int unsigned Requesters = 2;
-  localparam int unsigned SteerDepth = 16;  // bursts granted, W not finished
+  localparam int unsigned SteerDepth = STEER_DEPTH;
   localparam int unsigned BurstLenWidth = $clog2(AxiMaxBeats);
   localparam int unsigned OutstandingWidth = $clog2(2 * SteerDepth + 1);
   localparam int unsigned OwedWidth = $clog2(SteerDepth * AxiMaxBeats + 1);
@@ -266,6 +267,19 @@ module gr_dma_wr_port #(
 
   a_outstanding_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(outstanding_q) < 2 * SteerDepth);
+
+  // Every burst whose data is still owed also waits for its response.
+  a_owed_with_steer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (owed_q == '0) == (steer_level == '0)
+      && int'(steer_level) <= int'(outstanding_q) && int'(owed_q) >= int'(steer_level));
+
+  a_w_after_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_wvalid_o |-> steer_valid);
+
+  a_idle_nothing_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      idle_o |-> !m_axi_awvalid_o && outstanding_q == '0 && owed_q == '0);
 
   if (!CFG.has_dma) begin : g_build_check
     $error("the AXI write port belongs to a build with a DMA");
