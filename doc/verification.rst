@@ -180,12 +180,11 @@ parameters whose defaults are the gateway's sizes:
 The ``beats`` and ``drain`` tasks of ``dma_wr`` assume the accounting
 properties that its ``counts`` task proves, so that induction need not find
 them again. The QUIESCE tasks let the slave answer at once from the QUIESCE
-cycle on. It
-takes every address and W beat and returns an R beat or a B response in
-every cycle in which one is owed. The bound then follows:
+cycle on. It takes every address and W beat and returns an R beat or a B
+response in every cycle in which one is owed. The bounds then follow:
 
-- The read side is idle BURSTS x MAX_BEATS + 4 cycles after the QUIESCE
-  cycle (12 in the harness, 68 in the gateway).
+- The read side is idle at the latest BURSTS x MAX_BEATS + 4 cycles after
+  the QUIESCE cycle (12 in the harness, 68 in the gateway).
 - On the write side, the beats and responses still owed, with an address on
   the bus counted as its beats and its response, fall in every cycle.
   DMA_IDLE therefore rises at most OPEN_BURSTS x (MAX_BEATS + 1) +
@@ -195,6 +194,21 @@ every cycle in which one is owed. The bound then follows:
 In simulation, ``a_idle_after_drain`` counts only the cycles after QUIESCE
 in which the slave held nothing up, and expects DMA_IDLE once 145 such
 cycles have passed.
+
+The DMA harnesses leave some things out:
+
+- Reset is applied once, at the start. Reset in mid-traffic is covered by
+  the gateway tests only.
+- ``gr_dma_desc`` and the slot table are replaced by models. The slot
+  table gives each job free addresses and lengths.
+- Two rules of the system are assumed rather than proved. A slot is never
+  allocated again while the loader still requests it, which holds because
+  a slot returns only after its status is written. The loader never binds
+  a beat that an abort left in the reader's output register to a new job
+  of the same slot. This relies on the loader taking that beat before it
+  arms a job of the same slot, which no proof covers.
+- Data is checked only through the job and beat index that each input beat
+  carries. Decoded bits and status words are checked by the gateway tests.
 
 .. list-table::
    :header-rows: 1
@@ -465,23 +479,25 @@ or when its condition was taken or not taken.
 Runs
 ----
 
-``make formal`` runs every task of both suites in parallel, one task per
-core, and fails unless every task ends in PASS. ``make coverage`` fails on a
+``make formal`` runs every task of the four suites in parallel, one task per
+core unless ``FORMAL_JOBS`` sets fewer, and fails unless every task ends in
+PASS. ``make coverage`` fails on a
 failing test, a figure below the target, a missed cover point or an
 exclusion that no longer matches the RTL.
 
 ==============  ===========================================  ==========
 target          result                                       wall time
 ==============  ===========================================  ==========
-make formal     14 of 14 tasks PASS                          185 s
+make formal     23 of 23 tasks PASS (``FORMAL_JOBS=2``)      831 s
 make coverage   86 tests pass, lines 99.5 %, branches        534 s
                 98.5 %, 16 of 16 cover points hit
 ==============  ===========================================  ==========
 
 Both ran on an 8-core machine that other jobs were using at the same time,
-so the times are pessimistic. The longest formal task is ``ext_mem
-writes``, which sets the floor of ``make formal``. Tasks start longest
-first by the times of the previous run.
+so the times are pessimistic. The formal run was held to two tasks at a
+time. Its longest tasks are ``ext_mem writes`` and ``dma_rd jobs``, about
+200 s each, and the DMA suites add 470 s of task time to the 985 s of the
+other two. Tasks start longest first by the times of the previous run.
 
 Coverage counts both builds. The gateway registers and the DMA units are
 simulated by the gateway top-level tests at sixteen and at two windows and

@@ -128,7 +128,7 @@ minutes on 8 cores.
 | netlist of the payload build at one window (143,332 cells, 36 macros), from X in Icarus | control outputs known from the first edge after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 157 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (208,006 cells, 32 macros), from X in Icarus | control outputs known from the first edge after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 232 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
-| SymbiYosys proofs (permutation, exactly-once writes, stall bound) | 14 of 14 tasks pass, bounded tasks at the depths in `doc/verification.rst` | every task passes | `make formal` |
+| SymbiYosys proofs (permutation, exactly-once writes, stall bound, DMA accounting, dropped input jobs, write responses, QUIESCE drain bound) | 23 of 23 tasks pass, bounded tasks at the depths in `doc/verification.rst`; 831 s wall with `FORMAL_JOBS=2` | every task passes | `make formal` |
 | mutants | 36 of 38 killed, 1 proved equivalent by eqy, 1 waived with its reason | at most two waived | `make mutants` |
 
 Window by unit (`make area`, payload configuration; each SRAM macro counts
