@@ -191,6 +191,11 @@ response in every cycle in which one is owed. The bounds then follow:
   2 x STATUS_WRITES + 1 cycles after the QUIESCE cycle (15 in the harness,
   145 in the gateway).
 
+Where a DMA proof compares a count with the slave's record, the SVA in the
+RTL checks what the unit can see alone: the count's bounds, that it is zero
+exactly when its partner count is, and that it never steps below zero. The
+exact counts are proved only.
+
 In simulation, ``a_idle_after_drain`` counts only the cycles after QUIESCE
 in which the slave held nothing up, and expects DMA_IDLE once 145 such
 cycles have passed.
