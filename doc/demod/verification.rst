@@ -1,0 +1,103 @@
+Demodulator verification
+========================
+
+Every check of the demodulator compares the RTL with one reference, the
+NumPy model in ``dv/demod/model`` (package ``gr_dmd_model``). Its
+bit-exact part (matched filter, acquisition, tracker, demapper) and its
+transaction part (registers, plan, statuses, beats) were written from the
+demodulator's algorithm and interface specifications by verifiers who did not
+read the RTL. A floating-point channel model in the same package shapes
+bursts with a root-raised-cosine filter (roll-off 0.25) and adds frequency
+offset, carrier and timing phase, clock offset, burst power, AWGN and 16-bit
+quantization.
+
+The tests are cocotb testbenches on Verilator, built as the decoder's are
+(assertions on, ``--x-assign unique`` and ``--x-initial unique``, reset held
+from time zero). The top-level tests drive ``gr_tdma_demod`` through its lint
+wrapper at 16 carriers with a 32-bit counter and at the small build (two
+carriers, 16-bit counter). APB goes through cocotbext-apb, the sample stream
+is driven one sample a cycle at most from per-carrier schedules, and the
+output is taken by a sink with optional back-pressure. A cycle watchdog fails
+a test that hangs.
+
+Model tests
+-----------
+
+``dv/demod/model/tests`` checks the model against independent computations:
+the matched filter against ``numpy.convolve``, the demapper against brute
+force distances, the channel model's power and offsets, the acquisition's and
+tracker's tables against their formulas, an edge peak, index wrap, and clean
+bursts of every modulation with no bit error.
+
+Unit tests
+----------
+
+The two hardest units have testbenches of their own in ``dv/demod/units``.
+
+==============  ===============================  ==============================================
+test            unit under test                  checks
+==============  ===============================  ==============================================
+test_acq        gr_dmd_acq with a ring model     every preamble length, H = 0 and 16, peaks at
+                (2-cycle reads)                  both window edges, ties, noise only, saturated
+                                                 input, back-to-back requests, the 136-cycle
+                                                 budget at P = 64 and H = 16, noise-floor
+                                                 averaging, hold and override, reset in
+                                                 mid-search; every result field against the
+                                                 model
+test_track      gr_dmd_track with a ring model   every modulation, clock offset of +-100 ppm
+                and written events, 16 carriers  with slips both ways, frequency offsets to
+                and one                          +-2 %, back-pressure, abort in mid-burst and
+                                                 in the first cycle after a start, OVERRUN and
+                                                 its threshold, reset in mid-burst, counter
+                                                 wrap, loop shifts 0 to 31; every symbol and
+                                                 every ring read against the model
+==============  ===============================  ==============================================
+
+Top-level tests
+---------------
+
+The top-level tests are in ``dv/demod/top``. The scoreboard checks every soft
+value, TKEEP, TID, TUSER and TLAST of every beat per carrier, every status
+word, the per-carrier order of statuses, and that statuses follow the order
+of the TLAST beats.
+
+====================  ==========================================================
+test                  checks
+====================  ==========================================================
+test_dmd_regs         reset values, read-back masks, refused accesses,
+                      per-carrier blocks, an APB access in the first cycle after
+                      reset, reset in mid-burst on every carrier followed by a
+                      read and a sample in the first cycle
+test_dmd_plans        random plans over the parameter range (carriers, mixed
+                      rates within both limits, every modulation, preamble
+                      lengths 16 to 64, windows 0 to 16, data lengths 32 to
+                      8,192, offsets at their limits), with and without output
+                      back-pressure
+test_dmd_errors       every row of the interface's error table: refused push,
+                      every kind of illegal entry, LATE, MISSED, OVERRUN under
+                      back-pressure, RATE_ERROR, carrier disable in mid-burst,
+                      superframe markers in mid-burst, a full status FIFO
+test_dmd_review       one directed test for each review row D1 to D7 (design
+                      review table), and the counter's wrap on the small build
+test_dmd_perf         throughput and latency against the targets
+test_dmd_scoreboard   the scoreboard itself on model-made traffic and on
+                      planted faults, so that it cannot pass everything
+====================  ==========================================================
+
+The throughput test runs 16 carriers at 4 Msample/s each (one sample a cycle
+in aggregate) with back-to-back bursts of 32 preamble and 224 data symbols,
+8-symbol guards, windows of +-8 symbols, mixed modulations, aligned starts and
+no back-pressure. It requires every burst DETECTED, no OVERRUN and TREADY
+high throughout. The latency is counted from the cycle the burst's last input
+sample is taken (interface specification, Burst life) to the cycle its TLAST
+beat is taken.
+
+What is not covered
+-------------------
+
+- The LATE check at the acquisition's take (480 samples behind) cannot be
+  reached at the top under legal rates and plans, because the acquisition
+  queue drains faster. It is exercised only by reasoning and by the plan's
+  assertions.
+- The same-cycle rules of the interface specification are not forced by a
+  directed test at the top.
