@@ -258,7 +258,7 @@ module gr_dmd_acq_est #(
   // The correlations are moved towards the neighbour on the higher side by m / 16 of a sample,
   // m = round(8 |n| / D) at most 8: m counts the k = 1 .. 8 with 16 |n| >= (2k - 1) D.
   localparam int unsigned CurveWidth = MetricWidth + 3;
-  localparam int unsigned WeightWidth = 5;  // 0 .. 16
+  localparam int unsigned WeightWidth = 5;  // 0 .. 16, the weight m itself at most 8
 
   typedef logic signed [CurveWidth-1:0] curve_t;
   typedef logic signed [CurveWidth+4:0] scaled_curve_t;
@@ -276,15 +276,21 @@ module gr_dmd_acq_est #(
 
   assign difference = curve_t'({1'b0, right_i}) - curve_t'({1'b0, left_i});
 
-  // The terms are registered first, because the weight takes three carry chains.
+  // The terms are registered first, because the weight takes three carry chains. The
+  // multiples (2k - 1) D are formed by shifts and adds, so no multiplier is built.
+  scaled_curve_t [8:1] multiple;
+
   always_comb begin
     weight = '0;
-    if (!zero_q) begin
-      for (int unsigned k = 1; k <= 8; k++) begin
-        if (scaled_curve_t'(magnitude_q) <<< 4 >=
-            scaled_curve_t'(curvature_q) * scaled_curve_t'(2 * k - 1)) begin
-          weight = weight + 1'b1;
+    for (int unsigned k = 1; k <= 8; k++) begin
+      multiple[k] = '0;
+      for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
+        if ((((2 * k - 1) >> bit_index) & 1) != 0) begin
+          multiple[k] = multiple[k] + (scaled_curve_t'(curvature_q) <<< bit_index);
         end
+      end
+      if (!zero_q && scaled_curve_t'(magnitude_q) <<< 4 >= multiple[k]) begin
+        weight = weight + 1'b1;
       end
     end
   end
@@ -303,15 +309,19 @@ module gr_dmd_acq_est #(
     if (state_q == EstWeight) begin
       for (int unsigned segment = 0; segment < Segments; segment++) begin
         for (int unsigned rail = 0; rail < 2; rail++) begin
-          mix_t    mix;
-          corr_t   neighbour;
-          weight_t own_weight;
-          corr_t   own;
-          neighbour = right_side_q ? right_corr_i[segment][rail] : left_corr_i[segment][rail];
+          mix_t  mix;
+          mix_t  step;
+          corr_t neighbour;
+          corr_t own;
           // An element of the packed port is unsigned, so it goes through a signed variable.
           own = corr_i[segment][rail];
-          own_weight = weight_t'(16) - weight_q;
-          mix = mix_t'(own) * mix_t'(own_weight) + mix_t'(neighbour) * mix_t'(weight_q) + mix_t'(8);
+          neighbour = right_side_q ? right_corr_i[segment][rail] : left_corr_i[segment][rail];
+          // (16 - m) C + m C' as 16 C + m (C' - C), the product by shifts and adds of m's bits
+          step = mix_t'(neighbour) - mix_t'(own);
+          mix = (mix_t'(own) <<< 4) + mix_t'(8);
+          for (int unsigned bit_index = 0; bit_index < WeightWidth - 1; bit_index++) begin
+            if (weight_q[bit_index]) mix = mix + (step <<< bit_index);
+          end
           mixed_q[segment][rail] <= corr_t'(mix >>> 4);
         end
       end
@@ -483,6 +493,10 @@ module gr_dmd_acq_est #(
 `ifndef SYNTHESIS
   a_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == EstIdle);
+
+  a_weight_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == EstWeight |-> weight_q <= weight_t'(8));
 
   a_more_in_sequence :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

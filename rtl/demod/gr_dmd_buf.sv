@@ -92,13 +92,15 @@ module gr_dmd_buf #(
 
   // READ PORTS
 
-  // Each reader has its own copy of the ring. The request is registered and the RAM read in
-  // the next cycle, so the word is at the RAM output two cycles after the request.
+  // Each reader has its own copy of the ring. The RAM is read in the request's own cycle and its
+  // output registered, so the word is valid two cycles after the request. The register sits
+  // after the RAM because the macro's clock-to-output delay leaves no room for the readers'
+  // logic in the same cycle.
   logic         [Readers-1:0] rd_valid;
   ring_rd_req_t [Readers-1:0] rd_req;
   ring_word_t   [Readers-1:0] rd_data;
   logic         [Readers-1:0] rd_valid_q;
-  ring_addr_t   [Readers-1:0] rd_addr_q;
+  ring_word_t   [Readers-1:0] rd_data_q;
 
   assign rd_valid = {trk_rd_valid_i, acq_rd_valid_i};
   assign rd_req   = {trk_rd_i, acq_rd_i};
@@ -112,13 +114,6 @@ module gr_dmd_buf #(
   end
 
   for (genvar reader = 0; reader < Readers; reader++) begin : g_copies
-    always_ff @(posedge clk_i) begin
-      if (rd_valid[reader]) begin
-        rd_addr_q[reader] <=
-            ring_address(rd_req[reader].carrier, word_addr_t'(rd_req[reader].addr));
-      end
-    end
-
     gr_ram_2p #(
       .DEPTH(Depth),
       .WIDTH(WordWidth)
@@ -129,14 +124,18 @@ module gr_dmd_buf #(
       .waddr_i(write_addr),
       .wdata_i(write_word),
       .wmask_i({WordWidth{1'b1}}),
-      .re_i   (rd_valid_q[reader]),
-      .raddr_i(rd_addr_q[reader]),
+      .re_i   (rd_valid[reader]),
+      .raddr_i(ring_address(rd_req[reader].carrier, word_addr_t'(rd_req[reader].addr))),
       .rdata_o(rd_data[reader])
     );
+
+    always_ff @(posedge clk_i) begin
+      if (rd_valid_q[reader]) rd_data_q[reader] <= rd_data[reader];
+    end
   end
 
-  assign acq_rd_data_o = rd_data[0];
-  assign trk_rd_data_o = rd_data[1];
+  assign acq_rd_data_o = rd_data_q[0];
+  assign trk_rd_data_o = rd_data_q[1];
 
   // ASSERTIONS
 
