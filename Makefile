@@ -174,8 +174,11 @@ endef
 accuracy:
 	$(call hook,$(ACCURACY_SCRIPT))
 
+# ACCURACY_DEMOD_ARGS=--quick gives a short run that judges nothing.
+ACCURACY_DEMOD_ARGS ?=
 accuracy-demod:
-	$(call hook,dv/demod/model/accuracy.py)
+	@test -f dv/demod/model/accuracy.py || { echo "make $@: dv/demod/model/accuracy.py is missing"; exit 1; }
+	python3 dv/demod/model/accuracy.py $(ACCURACY_DEMOD_ARGS)
 
 coverage:
 	$(call hook,$(COVERAGE_SCRIPT))
@@ -183,8 +186,11 @@ coverage:
 formal:
 	$(call hook,$(FORMAL_SCRIPT))
 
+# The decoder's table, then the demodulator's with its own file list and results folder
 mutants:
 	$(call hook,$(MUTANTS_SCRIPT))
+	MUTANT_TABLE=dv/demod/mutants/table.csv MUTANT_FLIST=rtl/demod/demod.f MUTANT_OUT=build/mutants_demod \
+	  bash $(MUTANTS_SCRIPT)
 
 VERIBLE_FLAGS = --indentation_spaces=2 --wrap_spaces=4 --port_declarations_indentation=indent \
   --formal_parameters_indentation=indent --named_parameter_indentation=indent \

@@ -101,3 +101,63 @@ What is not covered
   assertions.
 - The same-cycle rules of the interface specification are not forced by a
   directed test at the top.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is an event in the RTL, read by ``make coverage`` from the
+coverage data of the line that holds the given source text, in the same way
+as the decoder's. It counts when that line was executed, or when its
+condition was taken or not taken. The file names are relative to
+``rtl/demod``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 16 30 8
+
+   * - id
+     - event
+     - file
+     - source line
+     - counts when
+   * - DC1
+     - A burst that ends early after a beat entered the output FIFO gets a
+       closing beat.
+     - gr_dmd_demap.sv
+     - ``if (started) begin``
+     - taken
+   * - DC2
+     - A burst that ends early without any beat closes without one.
+     - gr_dmd_demap.sv
+     - ``if (!silent_go) begin``
+     - not taken
+   * - DC3
+     - The tracker finds a burst overrun by the ring.
+     - gr_dmd_track_sched.sv
+     - ``end else if (active_q[c] && !ending_q[c] && overrun[c]) begin``
+     - taken
+   * - DC4
+     - An abort ends a tracked burst.
+     - gr_dmd_track_sched.sv
+     - ``end else if (active_q[c] && !ending_q[c] && abort_here) begin``
+     - taken
+   * - DC5
+     - A peak at the window edge clamps the timing fraction.
+     - gr_dmd_acq_frac.sv
+     - ``end else if (clamp_q) begin``
+     - taken
+   * - DC6
+     - Software loads a carrier's noise floor.
+     - gr_dmd_acq_noise.sv
+     - ``end else if (noise_write_valid_i && noise_write_i.carrier == carrier_t'(carrier)) begin``
+     - taken
+   * - DC7
+     - An entry ends at the head as LATE or CONFIG_ERROR.
+     - gr_dmd_plan.sv
+     - ``result_value <= legal ? ResLate : ResConfigError;``
+     - executed
+   * - DC8
+     - Two samples of one carrier arrive less than 8 cycles apart.
+     - gr_dmd_mf.sv
+     - ``if (in_valid_i && rate_hit) rate_error_q[in_sample_i.carrier] <= 1'b1;``
+     - taken

@@ -15,8 +15,7 @@ for tool in verilator verilator_coverage python3; do
 done
 python3 -c "import xdist" 2>/dev/null || { echo "coverage: pytest-xdist not installed"; exit 1; }
 
-suites=(dv/units)
-compgen -G "dv/top/test_*.py" >/dev/null && suites+=(dv/top)
+suites=(dv/units dv/top dv/demod/units dv/demod/top)
 
 # Data files of an earlier run would count towards this one.
 mkdir -p "$OUT"
@@ -66,9 +65,21 @@ def collapse(text):
     return " ".join(text.split())
 
 
+# Sources by name relative to rtl/: the decoder and the generic wrappers at the top, the
+# demodulator in demod/. Lint wrappers are not part of either block.
+BLOCK_FOLDERS = {"decoder": root / "rtl", "demodulator": root / "rtl" / "demod"}
+
+
 def rtl_name(path):
-    path = Path(path)
-    return path.name if path.parent == root / "rtl" else None
+    path = Path(path).resolve()
+    for folder in BLOCK_FOLDERS.values():
+        if path.parent == folder:
+            return str(path.relative_to(root / "rtl"))
+    return None
+
+
+def block_of(name):
+    return "demodulator" if name.startswith("demod/") else "decoder"
 
 
 # Branch arms (every if, else, case item and ?: arm, all but plain blocks) by file, line, column
@@ -93,7 +104,8 @@ for entry in (out / "merged.info").read_text().splitlines():
         number, count = entry[3:].split(",")[:2]
         lines[current][int(number)] = max(lines[current][int(number)], int(count))
 
-sources = {path.name: path.read_text().splitlines() for path in sorted(root.glob("rtl/*.sv"))}
+sources = {str(path.relative_to(root / "rtl")): path.read_text().splitlines()
+           for folder in BLOCK_FOLDERS.values() for path in sorted(folder.glob("*.sv"))}
 
 # EXCLUSIONS
 
@@ -151,8 +163,8 @@ for number, entry in enumerate((root / "dv/coverage/exclusions.txt").read_text()
 
 # PER FILE
 
-print(f"\n{'file':24} {'lines':>15} {'branches':>15}  excluded lines")
-totals = [0, 0, 0, 0]
+print(f"\n{'file':30} {'lines':>15} {'branches':>15}  excluded lines")
+totals = {block: [0, 0, 0, 0] for block in BLOCK_FOLDERS}
 worst = []
 for name, text in sources.items():
     keep = [count for number, count in lines[name].items() if number not in excluded[name]]
@@ -160,7 +172,8 @@ for name, text in sources.items():
             if key[0] == name and key[1] not in excluded[name]]
     figures = [sum(count > 0 for count in keep), len(keep), sum(count > 0 for count in arms),
                len(arms)]
-    totals = [total + figure for total, figure in zip(totals, figures)]
+    block = block_of(name)
+    totals[block] = [total + figure for total, figure in zip(totals[block], figures)]
     procedural = any(re.search(r"\b(always\w*|function)\b", line.split("//")[0])
                      for n, line in enumerate(text, 1) if n not in excluded[name])
     if not lines[name] and procedural:
@@ -169,31 +182,41 @@ for name, text in sources.items():
     def cell(hit, total):
         return f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-"
 
-    print(f"{name:24} {cell(*figures[:2]):>15} {cell(*figures[2:]):>15}  "
+    print(f"{name:30} {cell(*figures[:2]):>15} {cell(*figures[2:]):>15}  "
           f"{len(excluded[name] & set(lines[name]))}")
     if figures[1] + figures[3]:
         worst.append(((figures[0] + figures[2]) / (figures[1] + figures[3]), name))
 
-line_rate = 100.0 * totals[0] / max(totals[1], 1)
-branch_rate = 100.0 * totals[2] / max(totals[3], 1)
-print(f"{'total':24} {totals[0]}/{totals[1]} {line_rate:5.1f}% "
-      f"{totals[2]}/{totals[3]} {branch_rate:5.1f}%  ({rules} exclusion rules)")
+rates = {}
+for block, figures in totals.items():
+    line_rate = 100.0 * figures[0] / max(figures[1], 1)
+    branch_rate = 100.0 * figures[2] / max(figures[3], 1)
+    rates[block] = (line_rate, branch_rate)
+    print(f"{'total, ' + block:30} {figures[0]}/{figures[1]} {line_rate:5.1f}% "
+          f"{figures[2]}/{figures[3]} {branch_rate:5.1f}%")
+print(f"{rules} exclusion rules")
 print("lowest files: " + ", ".join(f"{name} {100 * rate:.1f}%" for rate, name in sorted(worst)[:5]))
 
 # COVER POINTS
 
 # The test plan lists every cover point as a row of id, event, file, source line and when it
 # counts. The source line is a literal that must occur on exactly one line of the file.
-plan = (root / "doc/verification.rst").read_text()
-section = re.search(r"\nCover points\n[-~^]{3,}\n(.*?)(?=\n\S[^\n]*\n[-=~^]{3,}\n|\Z)", plan, re.S)
+# Each block's test plan has its own table, whose file names are relative to the block's folder.
 rows = []
-if section:
-    for row in re.split(r"\n\s*\* - ", section[1])[1:]:
-        cells = [collapse(cell) for cell in re.split(r"\n\s+- ", row)]
-        if cells[0] != "id":
-            rows.append(cells)
-if not rows:
-    errors.append("doc/verification.rst: no cover point table found")
+for block, plan_file in (("decoder", "doc/verification.rst"), ("demodulator", "doc/demod/verification.rst")):
+    plan = (root / plan_file).read_text() if (root / plan_file).exists() else ""
+    section = re.search(r"\nCover points\n[-~^]{3,}\n(.*?)(?=\n\S[^\n]*\n[-=~^]{3,}\n|\Z)", plan, re.S)
+    found = 0
+    if section:
+        for row in re.split(r"\n\s*\* - ", section[1])[1:]:
+            cells = [collapse(cell) for cell in re.split(r"\n\s+- ", row)]
+            if cells[0] != "id":
+                if block == "demodulator" and len(cells) > 2:
+                    cells[2] = "demod/" + cells[2]
+                rows.append(cells)
+                found += 1
+    if not found:
+        errors.append(f"{plan_file}: no cover point table found")
 
 print(f"\n{'cover point':12} {'count':>10}  event")
 missed = 0
@@ -220,9 +243,12 @@ for cells in rows:
 
 for error in errors:
     print(f"coverage: {error}")
-below = line_rate < THRESHOLD or branch_rate < THRESHOLD
-if below:
-    print(f"coverage: below {THRESHOLD:.0f}% (lines {line_rate:.1f}%, branches {branch_rate:.1f}%)")
+below = False
+for block, (line_rate, branch_rate) in rates.items():
+    if line_rate < THRESHOLD or branch_rate < THRESHOLD:
+        below = True
+        print(f"coverage: {block} below {THRESHOLD:.0f}% (lines {line_rate:.1f}%, "
+              f"branches {branch_rate:.1f}%)")
 if missed:
     print(f"coverage: {missed} cover point(s) never hit")
 sys.exit(1 if errors or below or missed else 0)

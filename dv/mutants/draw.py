@@ -78,6 +78,38 @@ UNIT_TESTS = {
     "gr_dma_rd_port": DMA_READ,
 }
 
+# The demodulator has its own table, seed and ids, drawn over rtl/demod.
+DEMOD_TABLE = ROOT / "dv/demod/mutants/table.csv"
+DEMOD_SEED = "glenrock-demod-mutants"
+DEMOD_TOP = "dv/demod/top/test_dmd_plans.py::test_dmd_plans_small[random_all]"
+DEMOD_UNIT_TESTS = {
+    "gr_dmd_regs": DEMOD_TOP,
+    "gr_dmd_plan": DEMOD_TOP,
+    "gr_dmd_plan_time": DEMOD_TOP,
+    "gr_dmd_plan_push": DEMOD_TOP,
+    "gr_dmd_plan_req": DEMOD_TOP,
+    "gr_dmd_plan_status": DEMOD_TOP,
+    "gr_dmd_plan_track": DEMOD_TOP,
+    "gr_dmd_mf": DEMOD_TOP,
+    "gr_dmd_buf": DEMOD_TOP,
+    "gr_dmd_demap": DEMOD_TOP,
+    "gr_dmd_demap_llr": DEMOD_TOP,
+    "gr_dmd_acq": "dv/demod/units/test_acq.py",
+    "gr_dmd_acq_corr": "dv/demod/units/test_acq.py",
+    "gr_dmd_acq_peak": "dv/demod/units/test_acq.py",
+    "gr_dmd_acq_frac": "dv/demod/units/test_acq.py",
+    "gr_dmd_acq_amp": "dv/demod/units/test_acq.py",
+    "gr_dmd_acq_est": "dv/demod/units/test_acq.py",
+    "gr_dmd_acq_noise": "dv/demod/units/test_acq.py",
+    "gr_dmd_cordic": "dv/demod/units/test_acq.py",
+    "gr_dmd_track": "dv/demod/units/test_track.py",
+    "gr_dmd_track_carrier": "dv/demod/units/test_track.py",
+    "gr_dmd_track_interp": "dv/demod/units/test_track.py",
+    "gr_dmd_track_nco": "dv/demod/units/test_track.py",
+    "gr_dmd_track_sched": "dv/demod/units/test_track.py",
+    "gr_dmd_track_timing": "dv/demod/units/test_track.py",
+}
+
 # CLASSIFICATION RULE
 
 # A line is control when it belongs to the condition of an if or case, is a case label,
@@ -595,7 +627,8 @@ def mutate(line, seed, folder):
 def collect(units):
     pools = {"control": [], "datapath": []}
     for unit in sorted(units):
-        for line in candidate_lines(ROOT / "rtl" / f"{unit}.sv"):
+        folder = ROOT / "rtl" / ("demod" if unit.startswith("gr_dmd_") else "")
+        for line in candidate_lines(folder / f"{unit}.sv"):
             if applicable(line):
                 pools[line.kind].append(line)
     return pools
@@ -606,8 +639,14 @@ def main():
     parser.add_argument("--add", type=int, default=0, help="append this many rows to the table")
     parser.add_argument("--units", help="comma-separated units to draw from (default: all)")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--block", choices=("decoder", "demodulator"), default="decoder",
+                        help="the block whose table is drawn")
     args = parser.parse_args()
 
+    global TABLE, SEED, UNIT_TESTS
+    prefix = "M"
+    if args.block == "demodulator":
+        TABLE, SEED, UNIT_TESTS, prefix = DEMOD_TABLE, DEMOD_SEED, DEMOD_UNIT_TESTS, "DM"
     units = sorted(UNIT_TESTS)
     if args.units:
         units = [unit.strip() for unit in args.units.split(",") if unit.strip()]
@@ -648,12 +687,12 @@ def main():
                 raise SystemExit(f"only {len(keys)} {kind} lines to draw from")
             drawn += [(kind, pool[key]) for key in keys]
 
-        next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+        next_id = 1 + max((int(row["id"][len(prefix):]) for row in rows), default=0)
         for kind, line in drawn:
             operator, new = mutate(line, seed, folder)
             unit = Path(line.file).stem
             rows.append({
-                "id": f"M{next_id:02d}", "file": line.file, "line": line.number, "class": kind,
+                "id": f"{prefix}{next_id:02d}", "file": line.file, "line": line.number, "class": kind,
                 "operator": operator, "old": line.code, "new": new, "test": UNIT_TESTS[unit],
             })
             next_id += 1

@@ -2,16 +2,21 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
+# The demodulator's table (MUTANT_TABLE=dv/demod/mutants/table.csv) keeps its waivers beside it
+# and its results in a folder of its own.
 table=${MUTANT_TABLE:-$root/dv/mutants/table.csv}
-waivers=$root/dv/mutants/waivers.csv
-out=$root/build/mutants
+case $table in /*) ;; *) table=$root/$table ;; esac
+waivers=$(dirname "$table")/waivers.csv
+out=${MUTANT_OUT:-$root/build/mutants}
+case $out in /*) ;; *) out=$root/$out ;; esac
+flist=${MUTANT_FLIST:-rtl/payload.f}
 
 # A hung mutant is stopped by the testbench watchdog, so the wall-clock limit only
 # catches a stuck tool, and a row that reaches it counts as not run.
 jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-1200}
 
-export root table out limit
+export root table out limit flist
 export TMPDIR=/tmp
 export CCACHE_DIR=$out/ccache
 
@@ -99,7 +104,7 @@ prove_row() {
   unit=$(python3 -c 'import csv, sys; print(next(r["file"] for r in csv.DictReader(open(sys.argv[1], newline="")) if r["id"] == sys.argv[2]))' "$table" "$id")
   unit=$(basename "$unit" .sv)
   local sources
-  sources=$(grep -v -E '^[[:space:]]*(#|//|$)' "$root/rtl/payload.f" | tr '\n' ' ')
+  sources=$(grep -v -E '^[[:space:]]*(#|//|$)' "$root/$flist" | tr '\n' ' ')
   mkdir -p "$dir/eqy"
   {
     echo "[gold]"

@@ -28,7 +28,7 @@ from gr_dmd_model.regs import (ABORTED, CONFIG_ERROR, DETECTED, LATE, MISSED,  #
 PERIOD_PS = 15625  # 64 MHz
 RATE_GAP = 8
 
-BUILDS = {"c16": regs.FULL, "c2": regs.SMALL}
+BUILDS = {"c16": regs.FULL, "c2": regs.SMALL, "c1": regs.SINGLE}
 
 
 def cycles_now():

@@ -119,3 +119,9 @@ def test_dmd_plans_full(testcase):
 @pytest.mark.parametrize("testcase", ["random_all", "random_backpressure", "random_long"])
 def test_dmd_plans_small(testcase):
     dmd_lib.run("c2", "test_dmd_plans", testcase)
+
+
+# The one-carrier build has its own arbitration branches.
+@pytest.mark.parametrize("testcase", ["random_all", "random_backpressure"])
+def test_dmd_plans_single(testcase):
+    dmd_lib.run("c1", "test_dmd_plans", testcase)

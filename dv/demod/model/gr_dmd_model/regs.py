@@ -104,6 +104,7 @@ class BuildConfig:
 
 FULL = BuildConfig()
 SMALL = BuildConfig(carriers=2, counter_width=16)
+SINGLE = BuildConfig(carriers=1)
 
 
 def cnt_result(code):
