@@ -91,7 +91,9 @@ FLOW_TARGET ?= finish
 UNIT_CFG ?= payload
 PNR_VARIANT = $(if $(filter gateway,$(UNIT_CFG)),gateway,base)
 
+# Every layout starts from an empty flow folder, so its figures belong to one commit.
 pnr:
+	rm -rf $(foreach folder,logs objects reports results,build/flow/$(TOP)/$(folder)/ihp-sg13g2/$(TOP)/$(PNR_VARIANT))
 	FLOW_VARIANT=$(PNR_VARIANT) syn/run_flow.sh $(FLOW_TARGET) $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
 
 # Layout unit by unit. The window, the exchange memory at 16 windows and the DMA are past

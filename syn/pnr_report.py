@@ -8,6 +8,7 @@ from pathlib import Path
 PLATFORM = "ihp-sg13g2"
 CORNER_LINE = re.compile(r"^CORNER_SLACK (slow|fast) (max|min) (-?\d+\.\d+)$")
 OPEN_LINE = re.compile(r"^OPEN_NETS (\d+)$")
+COMMIT_LINE = re.compile(r"^[0-9a-f]{7}\+?$")
 
 
 class ReportError(Exception):
@@ -52,12 +53,22 @@ def read_checks(path, final):
     return slack, open_nets
 
 
+def read_commit(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    lines = path.read_text().splitlines()
+    if len(lines) != 1 or not COMMIT_LINE.match(lines[0]):
+        raise ReportError(f"{path}: unparsed commit {lines!r}")
+    return lines[0]
+
+
 def unit_figures(flow_root, unit, stage):
     top, _, config = unit.partition(":")
     variant = "gateway" if config == "gateway" else "base"
     logs = flow_root / top / "logs" / PLATFORM / top / variant
     reports = flow_root / top / "reports" / PLATFORM / top / variant
     figures = {"unit": top, "config": config or "payload"}
+    figures["commit"] = read_commit(logs / "commit.txt")
 
     if stage == "grt":
         grt_path = logs / "5_1_grt.json"
@@ -88,7 +99,7 @@ def main():
                         help="grt reads the reports after global routing, with no DRC count")
     args = parser.parse_args()
 
-    header = ("unit", "config", "cells", "macros", "area um2", "setup slow", "setup fast",
+    header = ("unit", "config", "commit", "cells", "macros", "area um2", "setup slow", "setup fast",
               "hold slow", "hold fast", "DRC", "open nets", "result")
     print("| " + " | ".join(header) + " |")
     print("|" + "---|" * len(header))
@@ -102,10 +113,11 @@ def main():
             continue
         slack = figures["slack"]
         routed = args.stage == "grt" or (figures["drc"] == 0 and figures["open"] == 0)
-        clean = min(slack.values()) >= 0.0 and routed
+        # A run on a tree that differs from its commit names no RTL and counts as a failure.
+        clean = min(slack.values()) >= 0.0 and routed and not figures["commit"].endswith("+")
         failed |= not clean
-        row = (figures["unit"], figures["config"], f"{figures['cells']:,}", str(figures["macros"]),
-               f"{figures['area']:,.0f}", f"{slack[('slow', 'max')]:+.3f}",
+        row = (figures["unit"], figures["config"], figures["commit"], f"{figures['cells']:,}",
+               str(figures["macros"]), f"{figures['area']:,.0f}", f"{slack[('slow', 'max')]:+.3f}",
                f"{slack[('fast', 'max')]:+.3f}", f"{slack[('slow', 'min')]:+.3f}",
                f"{slack[('fast', 'min')]:+.3f}",
                "-" if figures["drc"] is None else str(figures["drc"]),

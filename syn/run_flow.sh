@@ -26,6 +26,18 @@ work="$root/build/flow/$top"
 mkdir -p "$work"
 cd "$work"
 
+# The commit of the first step of a run goes beside the flow's logs, marked if rtl/ or syn/
+# differ from it.
+logs="$work/logs/ihp-sg13g2/$top/${FLOW_VARIANT:-base}"
+if [[ ! -f $logs/commit.txt ]]; then
+  mkdir -p "$logs"
+  commit=$(git -C "$root" rev-parse --short=7 HEAD)
+  if [[ -n $(git -C "$root" status --porcelain -- rtl syn) ]]; then
+    commit="$commit+"
+  fi
+  echo "$commit" > "$logs/commit.txt"
+fi
+
 export DESIGN_NAME=$top
 export VERILOG_FILES="${files[*]}"
 export TMPDIR=/tmp

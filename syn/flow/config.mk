@@ -57,13 +57,6 @@ endif
 export PLACE_PINS_ARGS ?= -min_distance 2 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
-# In these units most ports go straight to or from a register (the job record of the iteration
-# controller and the output stage, the status writer's slot entry and AW request) or through a
-# multiplexer (the AXI ports). At 0.2 ns their hold repair needs more buffers than the 20 % of
-# instances that the resizer allows and stops, so they repair to 0.1 ns.
-ifneq ($(filter gr_iter_ctrl gr_out_stage gr_dma_status gr_dma_rd_port gr_dma_wr_port,$(DESIGN_NAME)),)
-export HOLD_SLACK_MARGIN = 0.1
-endif
 export TNS_END_PERCENT = 100
 
 # Setup and hold slack by corner after global routing and in the final report

@@ -14,15 +14,13 @@ set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
 
 # STANDARD CELL GRID
 
+# A unit is a block below the chip's own grid, so it has no core ring. The ring's via stacks from
+# the Metal1 rails sat beside the Metal3 pins at the die edge and left spacing violations that
+# detailed routing never removed. The chip grid lands on the TopMetal1 and TopMetal2 stripes.
 define_pdn_grid -name {grid} -voltage_domains {CORE} -pins {TopMetal1 TopMetal2}
-add_pdn_ring -grid {grid} -layers {TopMetal1 TopMetal2} -widths {5.0} -spacings {2.0} \
-  -core_offsets {4.5} -connect_to_pads
-add_pdn_stripe -grid {grid} -layer {Metal1} -width {0.44} -pitch {7.56} -offset {0} -followpins \
-  -extend_to_core_ring
-add_pdn_stripe -grid {grid} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600} \
-  -extend_to_core_ring
-add_pdn_stripe -grid {grid} -layer {TopMetal2} -width {2.200} -pitch {75.6} -offset {13.600} \
-  -extend_to_core_ring
+add_pdn_stripe -grid {grid} -layer {Metal1} -width {0.44} -pitch {7.56} -offset {0} -followpins
+add_pdn_stripe -grid {grid} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600}
+add_pdn_stripe -grid {grid} -layer {TopMetal2} -width {2.200} -pitch {75.6} -offset {13.600}
 add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
 add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
