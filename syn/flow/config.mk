@@ -51,9 +51,18 @@ endif
 ifeq ($(DESIGN_NAME),gr_iter_ctrl)
 export CORE_UTILIZATION = 30
 endif
+# The sequencer's eight RM_IHPSG13_1P_64x64 macros are 784 um wide with every pin on the long
+# edge. The macro placer stacks them in one column, whose channels cannot carry the nets, so a
+# script places them in two columns of four with every pin edge on a logic channel, in a die
+# sized for it (two 115 um channels, a 61 um gap between the columns).
+ifeq ($(DESIGN_NAME),gr_siso_ctrl)
+export DIE_AREA = 0 0 1664.64 521.64
+export CORE_AREA = 17.28 17.01 1647.36 504.63
+export MACRO_PLACEMENT_TCL = $(GR_FLOW_DIR)/macros_two_columns.tcl
+export CORE_UTILIZATION =
+endif
 # Pins sit two tracks apart. At one track the clock pin, which has the wider spacing of its
-# non-default rule, and pins next to the power vias at the die edge leave violations that
-# detailed routing never removes.
+# non-default rule, leaves violations that detailed routing never removes.
 export PLACE_PINS_ARGS ?= -min_distance 2 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2

@@ -1,0 +1,71 @@
+# Macros in two columns of four rows, with two logic channels across the core. The macros have all
+# their pins on one long edge, so the rows are placed back to back and every macro faces a channel:
+# row 1 faces up into the lower channel, rows 2 and 3 face the lower and upper channel, and row 4
+# faces down into the upper channel. The gap between the columns carries the vertical routing.
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_lx [expr {double([$core xMin]) / $dbu}]
+set core_ly [expr {double([$core yMin]) / $dbu}]
+set core_ux [expr {double([$core xMax]) / $dbu}]
+set core_uy [expr {double([$core yMax]) / $dbu}]
+
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros [list [$inst getName] $inst]
+  }
+}
+set macros [lsort -index 0 $macros]
+if {[llength $macros] != 8} {
+  error "two-column macro placement needs 8 macros, found [llength $macros]"
+}
+
+set master [[lindex $macros 0 1] getMaster]
+set width [expr {double([$master getWidth]) / $dbu}]
+set height [expr {double([$master getHeight]) / $dbu}]
+set column_gap [expr {$core_ux - $core_lx - 2 * $width}]
+set channel [expr {($core_uy - $core_ly - 4 * $height) / 2}]
+if {$column_gap < 20 || $channel < 20} {
+  error "core too small for two macro columns: gap $column_gap um, channel $channel um"
+}
+
+# Rows and sites from the lower left corner of the core
+set site_width 0.48
+set row_height 3.78
+proc snap {offset pitch} {
+  return [expr {floor($offset / $pitch + 1e-6) * $pitch}]
+}
+
+set row_y [list \
+  0.0 \
+  [expr {$height + $channel}] \
+  [expr {2 * $height + $channel}] \
+  [expr {$core_uy - $core_ly - $height}]]
+set row_orientation {MX R0 MX R0}
+set column_x [list 0.0 [expr {$core_ux - $core_lx - $width}]]
+
+# Standard cells keep clear of the pin edge, so that the pins stay reachable.
+set pin_keepout 6.0
+
+set index 0
+foreach row {0 1 2 3} {
+  foreach column {0 1} {
+    set name [lindex $macros $index 0]
+    set x [expr {$core_lx + [snap [lindex $column_x $column] $site_width]}]
+    set y [expr {$core_ly + [snap [lindex $row_y $row] $row_height]}]
+    set orientation [lindex $row_orientation $row]
+    place_macro -macro_name $name -location [list $x $y] -orientation $orientation
+    if {$orientation eq "R0"} {
+      set keepout_ly [expr {$y - $pin_keepout}]
+      set keepout_uy $y
+    } else {
+      set keepout_ly [expr {$y + $height}]
+      set keepout_uy [expr {$y + $height + $pin_keepout}]
+    }
+    odb::dbBlockage_create $block [expr {round($x * $dbu)}] [expr {round($keepout_ly * $dbu)}] \
+      [expr {round(($x + $width) * $dbu)}] [expr {round($keepout_uy * $dbu)}]
+    incr index
+  }
+}
