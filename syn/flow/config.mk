@@ -61,11 +61,19 @@ export CORE_AREA = 17.28 17.01 1647.36 504.63
 export MACRO_PLACEMENT_TCL = $(GR_FLOW_DIR)/macros_two_columns.tcl
 export CORE_UTILIZATION =
 endif
+# The recursion processors and the DMA slot table are dense meshes of multiplexers and adders,
+# whose pins crowd Metal2 and Metal3. Detailed routing started with 5,756 to 17,260 violations
+# at 40 % and a placement density of 0.60, so these units get a larger die and spread their cells.
+ifneq ($(filter gr_fwd_proc gr_bwd_proc gr_dma_slots,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
 # Pins sit two tracks apart. At one track the clock pin, which has the wider spacing of its
 # non-default rule, leaves violations that detailed routing never removes.
 export PLACE_PINS_ARGS ?= -min_distance 2 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
+export FASTROUTE_TCL = $(GR_FLOW_DIR)/fastroute.tcl
 export TNS_END_PERCENT = 100
 
 # Setup and hold slack by corner after global routing and in the final report
