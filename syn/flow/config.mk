@@ -73,6 +73,8 @@ endif
 export PLACE_PINS_ARGS ?= -min_distance 2 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
+export PRE_CTS_TCL = $(GR_FLOW_DIR)/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(GR_FLOW_DIR)/repair_limit.tcl
 export FASTROUTE_TCL = $(GR_FLOW_DIR)/fastroute.tcl
 export TNS_END_PERCENT = 100
 
