@@ -17,22 +17,22 @@ class ReportError(Exception):
 
 def metric(metrics, key, path):
     if key not in metrics:
-        raise ReportError(f"{path}: no {key}")
+        raise ReportError(f"{path.name}: no {key}")
     return metrics[key]
 
 
 def read_json(path):
     if not path.is_file():
-        raise ReportError(f"{path}: missing")
+        raise ReportError(f"{path.name}: missing")
     try:
         return json.loads(path.read_text())
     except json.JSONDecodeError as error:
-        raise ReportError(f"{path}: {error}") from error
+        raise ReportError(f"{path.name}: {error}") from error
 
 
 def read_checks(path, final):
     if not path.is_file():
-        raise ReportError(f"{path}: missing")
+        raise ReportError(f"{path.name}: missing")
     slack = {}
     open_nets = None
     for line in path.read_text().splitlines():
@@ -43,22 +43,22 @@ def read_checks(path, final):
         elif opened:
             open_nets = int(opened[1])
         else:
-            raise ReportError(f"{path}: unparsed line {line!r}")
+            raise ReportError(f"{path.name}: unparsed line {line!r}")
     for corner in ("slow", "fast"):
         for delay in ("max", "min"):
             if (corner, delay) not in slack:
-                raise ReportError(f"{path}: no {corner} {delay} slack")
+                raise ReportError(f"{path.name}: no {corner} {delay} slack")
     if final and open_nets is None:
-        raise ReportError(f"{path}: no OPEN_NETS line")
+        raise ReportError(f"{path.name}: no OPEN_NETS line")
     return slack, open_nets
 
 
 def read_commit(path):
     if not path.is_file():
-        raise ReportError(f"{path}: missing")
+        raise ReportError(f"{path.name}: missing")
     lines = path.read_text().splitlines()
     if len(lines) != 1 or not COMMIT_LINE.match(lines[0]):
-        raise ReportError(f"{path}: unparsed commit {lines!r}")
+        raise ReportError(f"{path.name}: unparsed commit {lines!r}")
     return lines[0]
 
 
@@ -68,6 +68,8 @@ def unit_figures(flow_root, unit, stage):
     logs = flow_root / top / "logs" / PLATFORM / top / variant
     reports = flow_root / top / "reports" / PLATFORM / top / variant
     figures = {"unit": top, "config": config or "payload"}
+    if not logs.is_dir():
+        raise ReportError("no layout")
     figures["commit"] = read_commit(logs / "commit.txt")
 
     if stage == "grt":
@@ -108,7 +110,9 @@ def main():
         try:
             figures = unit_figures(args.flow_root, unit, args.stage)
         except ReportError as error:
-            print(f"| {unit} | error: {error} |")
+            top, _, config = unit.partition(":")
+            blank = ("",) * (len(header) - 3)
+            print("| " + " | ".join((top, config or "payload", *blank, f"FAIL ({error})")) + " |")
             failed = True
             continue
         slack = figures["slack"]
