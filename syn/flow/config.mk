@@ -54,7 +54,8 @@ endif
 # The sequencer's eight RM_IHPSG13_1P_64x64 macros are 784 um wide with every pin on the long
 # edge. The macro placer stacks them in one column, whose channels cannot carry the nets, so a
 # script places them in two columns of four with every pin edge on a logic channel, in a die
-# sized for it (two 115 um channels, a 61 um gap between the columns).
+# sized for it (channels of 57 um at the die edges and 115 um in the middle, a 61 um gap
+# between the columns).
 ifeq ($(DESIGN_NAME),gr_siso_ctrl)
 export DIE_AREA = 0 0 1664.64 521.64
 export CORE_AREA = 17.28 17.01 1647.36 504.63

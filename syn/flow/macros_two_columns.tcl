@@ -1,7 +1,8 @@
-# Macros in two columns of four rows, with two logic channels across the core. The macros have all
-# their pins on one long edge, so the rows are placed back to back and every macro faces a channel:
-# row 1 faces up into the lower channel, rows 2 and 3 face the lower and upper channel, and row 4
-# faces down into the upper channel. The gap between the columns carries the vertical routing.
+# Macros in two columns of four rows, with three logic channels across the core. The macros have
+# all their pins on one long edge, so the rows are placed back to back in pairs and every macro
+# faces a channel: row 1 faces the bottom channel, rows 2 and 3 the middle one and row 4 the top
+# one. No macro sits at the die edge, so the unit's pins on every edge reach a channel, and the gap
+# between the columns carries the vertical routing.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -26,24 +27,32 @@ set master [[lindex $macros 0 1] getMaster]
 set width [expr {double([$master getWidth]) / $dbu}]
 set height [expr {double([$master getHeight]) / $dbu}]
 set column_gap [expr {$core_ux - $core_lx - 2 * $width}]
-set channel [expr {($core_uy - $core_ly - 4 * $height) / 2}]
-if {$column_gap < 20 || $channel < 20} {
-  error "core too small for two macro columns: gap $column_gap um, channel $channel um"
+set free_height [expr {$core_uy - $core_ly - 4 * $height}]
+set edge_channel [expr {$free_height / 4}]
+set middle_channel [expr {$free_height / 2}]
+if {$column_gap < 20 || $edge_channel < 20} {
+  error "core too small for two macro columns: gap $column_gap um, channel $edge_channel um"
 }
 
-# Rows and sites from the lower left corner of the core
+# Rows and sites from the lower left corner of the core. The upper row of a pair starts on the
+# first site row above the lower one, so that the two never overlap.
 set site_width 0.48
 set row_height 3.78
 proc snap {offset pitch} {
   return [expr {floor($offset / $pitch + 1e-6) * $pitch}]
 }
+proc snap_up {offset pitch} {
+  return [expr {ceil($offset / $pitch - 1e-6) * $pitch}]
+}
 
+set lower_y [snap $edge_channel $row_height]
+set upper_y [snap [expr {$edge_channel + 2 * $height + $middle_channel}] $row_height]
 set row_y [list \
-  0.0 \
-  [expr {$height + $channel}] \
-  [expr {2 * $height + $channel}] \
-  [expr {$core_uy - $core_ly - $height}]]
-set row_orientation {MX R0 MX R0}
+  $lower_y \
+  [snap_up [expr {$lower_y + $height}] $row_height] \
+  $upper_y \
+  [snap_up [expr {$upper_y + $height}] $row_height]]
+set row_orientation {R0 MX R0 MX}
 set column_x [list 0.0 [expr {$core_ux - $core_lx - $width}]]
 
 # Standard cells keep clear of the pin edge, so that the pins stay reachable.
@@ -54,7 +63,7 @@ foreach row {0 1 2 3} {
   foreach column {0 1} {
     set name [lindex $macros $index 0]
     set x [expr {$core_lx + [snap [lindex $column_x $column] $site_width]}]
-    set y [expr {$core_ly + [snap [lindex $row_y $row] $row_height]}]
+    set y [expr {$core_ly + [lindex $row_y $row]}]
     set orientation [lindex $row_orientation $row]
     place_macro -macro_name $name -location [list $x $y] -orientation $orientation
     if {$orientation eq "R0"} {
