@@ -98,9 +98,9 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make synth` | OpenROAD flow synthesis of `TOP` (default `gr_ctc_payload`, `FLIST=rtl/gateway.f` for the gateway), with run time and peak memory |
 | `make synth-timing` | setup timing of the synthesized `TOP` at the slow corner, before placement |
 | `make area` | hierarchical synthesis of `TOP` (default `gr_siso_window`), cells, area, flops and RAM bits by unit |
-| `make pnr` | OpenROAD flow layout of the unit `TOP` with the payload configuration, or the gateway configuration with `UNIT_CFG=gateway FLIST=rtl/gateway.f`; `FLOW_TARGET=grt` stops after global routing |
+| `make pnr` | OpenROAD flow layout of the unit `TOP` from an empty flow folder, with the payload configuration, or the gateway configuration with `UNIT_CFG=gateway FLIST=rtl/gateway.f`; `FLOW_TARGET=grt` stops after global routing |
 | `make pnr-units` | layout of every unit of both builds (`PNR_UNITS`, `PNR_GATEWAY_UNITS`), then `make pnr-report` |
-| `make pnr-report` | cells, area, slack by corner, DRC count and open nets of every laid-out unit, from the flow's reports; fails on a missing or unreadable report and on any violation |
+| `make pnr-report` | commit, cells, area, slack by corner, DRC count and open nets of every unit of both lists, from the flow's reports; fails on a missing or unreadable report, on any violation and on a run whose tree differed from its commit |
 | `make pnr-slack` | slack by corner of the finished layout of `TOP`, or with `SLACK_STAGE=cts` of its placement after clock tree synthesis |
 | `make gate` | synthesizes `TOP` at one window and runs one top-level test on the netlist in Icarus, starting from X |
 
@@ -120,11 +120,11 @@ minutes on 8 cores.
 | ACS loop alone, slow corner, log-MAP | 8.51 ns logic delay | 14.6 ns | `make timing-acs` |
 | traceback loop alone, slow corner | 4.43 ns | 14.6 ns | `make timing-acs` |
 | SISO window, payload configuration, synthesis | 80,040 cells, 1.50 mm2 | at most 120,000 cells | `make area` (synthesis of `gr_siso_window` by unit) |
-| payload build, W = 8, synthesis | 765,267 cells (137 SRAM macros), 18.44 mm2; 58.5 min wall on a loaded machine, 2.2 GB peak | none stated | `make synth` |
-| gateway build, W = 16, synthesis | 1,590,609 cells (261 SRAM macros), 35.88 mm2; 2 h 59 min wall on a loaded machine, 4.3 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
-| setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), no net taken as ideal | no negative slack | `make synth-timing` |
-| setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway` |
-| layout by unit, both builds | 10 of 31 units through the whole flow with every net routed, no DRC violation and positive setup and hold slack at both corners; 8 more through global routing with positive slack at both corners; `gr_siso_ctrl` stops in global routing (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
+| payload build, W = 8, synthesis | 765,352 cells (137 SRAM macros), 18.45 mm2; 47 min wall on a loaded machine, 2.2 GB peak | none stated | `make synth` |
+| gateway build, W = 16, synthesis | 1,592,273 cells (261 SRAM macros), 35.93 mm2; 1 h 52 min wall on a loaded machine, 4.3 GB peak (slot table before its last change, known issues) | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
+| setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), 0 of 96,429 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing` |
+| setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), 0 of 189,164 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
+| layout by unit, both builds | 3 of 31 units laid out with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others not yet laid out again (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,332 cells, 36 macros), from X in Icarus | control outputs known from the first edge after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 157 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (208,006 cells, 32 macros), from X in Icarus | control outputs known from the first edge after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 232 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
@@ -163,118 +163,167 @@ the engine is laid out whole. The gateway's exchange memory at 16 windows
 (a crossbar of 128,422 cells at synthesis) is laid out at the payload's
 eight windows (`gr_ext_mem`). `make pnr-units` runs every unit, `make pnr
 TOP=<unit>` one of them (with `UNIT_CFG=gateway FLIST=rtl/gateway.f` for the
-gateway configuration), and `make pnr-report` prints the table from the
-flow's reports.
+gateway configuration) from an empty flow folder, and `make pnr-report`
+prints the table below from the flow's reports. The report fails on a
+missing report, a line it cannot read, any violation, and a run whose tree
+differed from its commit.
 
-The clock is 15.625 ns. Every input and output has a maximum delay of 30 %
-of the cycle and a minimum delay of 0.4 ns, setup uncertainty is 0.25 ns and
-hold uncertainty 0.05 ns. The SDC has no false paths, multicycle paths or
-other exceptions. Pins sit two tracks apart. The configuration sets a lower
-utilization for the units that are mostly macros and for `gr_iter_ctrl`
-(whose 2,448 ports need the longer edge), and a hold repair margin of 0.1 ns
-instead of 0.2 ns for the units whose ports mostly go straight to or from a
-register, each with its reason in the file.
+The clock is 15.625 ns, with 0.25 ns setup and 0.05 ns hold uncertainty.
+Every input and output has a maximum delay of 30 % of the cycle. The
+neighbour of a unit is a register on the same balanced clock tree, so the
+port delays are counted from the clock at one of the unit's own flops
+(`-reference_pin`), which after clock tree synthesis includes the insertion
+delay that the neighbour sees as well. Against that edge an input changes no
+earlier than 0.1 ns (the fastest clock-to-Q, 0.12 ns for `sg13g2_dfrbp_1` at
+the fast corner), and an output must not change before the edge itself,
+because the neighbour's flops need no hold time beyond the uncertainty. The
+SDC has no false paths, multicycle paths or other exceptions.
 
-Units through the whole flow (`make pnr-report`). Every net is routed, the
-detailed router reports no DRC violation, and setup and hold slack are
-positive at both corners with the parasitics of the routed layout. Cells
-include the tap cells and the buffers of the timing repair, area includes
-the macros, slack is in ns.
+These settings differ from the platform's, each with its reason in its file
+under `syn/flow/`:
 
-| unit | configuration | cells | macros | area (um2) | setup slow | setup fast | hold slow | hold fast | DRC | open nets |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `gr_llr` \* | payload | 21,001 | 0 | 286,265 | +4.323 | +8.234 | +0.460 | +0.021 | 0 | 0 |
-| `gr_bnd_store` \* | payload | 7,257 | 2 | 198,292 | +0.192 | +3.696 | +0.358 | +0.021 | 0 | 0 |
-| `gr_ilv_agen` \* | payload | 4,157 | 0 | 40,951 | +2.821 | +7.639 | +0.409 | +0.161 | 0 | 0 |
-| `gr_crc_combine` | payload | 4,193 | 0 | 44,260 | +3.523 | +7.884 | +0.534 | +0.174 | 0 | 0 |
-| `gr_apb_regs` \* | payload | 6,332 | 0 | 92,912 | +1.129 | +4.105 | +0.257 | +0.096 | 0 | 0 |
-| `gr_job_setup` \* | payload | 14,172 | 0 | 186,829 | +6.373 | +9.042 | +0.474 | +0.017 | 0 | 0 |
-| `gr_dma_desc` \* | gateway | 3,063 | 0 | 46,683 | +3.820 | +5.123 | +0.222 | +0.159 | 0 | 0 |
-| `gr_dma_rd_port` | gateway | 389 | 0 | 3,925 | +4.057 | +5.236 | +0.316 | +0.073 | 0 | 0 |
-| `gr_dma_wr_port` \* | gateway | 1,379 | 0 | 15,205 | +3.773 | +5.122 | +0.299 | +0.060 | 0 | 0 |
-| `gr_dma_status` | gateway | 2,528 | 0 | 40,530 | +4.807 | +5.507 | +0.257 | +0.040 | 0 | 0 |
+- The power grid is a block grid without a core ring (Metal1 rails, TopMetal1
+  and TopMetal2 stripes as the block's power pins), so no ring via stack
+  sits beside the Metal3 pins at the die edge.
+- Pins sit two tracks apart, for the wider spacing of the clock pin's
+  non-default rule.
+- Global routing takes 40 % off Metal2 and 30 % off Metal3 (the platform
+  takes 5 %), so long nets go up to Metal4 and Metal5 instead of crowding
+  the cell pins.
+- Hold is repaired to 0.2 ns in every unit, and the resizer may add up to
+  40 % buffers for it (20 % by default), since every flop-to-flop path
+  without logic needs one at that margin.
+- The units that are mostly macros run at 20 % utilization, `gr_iter_ctrl`
+  (2,448 ports) at 30 %, and `gr_fwd_proc`, `gr_bwd_proc` and
+  `gr_dma_slots` at 30 % with a placement density of 0.45.
+- `gr_siso_ctrl` has a fixed die, and `syn/flow/macros_two_columns.tcl`
+  places its eight RM_IHPSG13_1P_64x64 macros in two columns of four, back
+  to back in pairs, so that every pin edge faces one of three logic
+  channels and no macro sits at the die edge.
 
-The units marked \* were laid out with pins one track apart, the setting
-before the last change to the configuration. They routed clean, and the
-change only adds space between pins, but they have not been run again.
+Units laid out with this flow (`make pnr-report`, which lists every unit of
+`PNR_UNITS` and `PNR_GATEWAY_UNITS`). A unit passes when every net is routed,
+the detailed router reports no DRC violation, and setup and hold slack are
+positive at both corners with the parasitics of the routed layout. The commit
+is the one the layout ran on. Cells include the tap cells and the buffers of
+the timing repair, area includes the macros, slack is in ns.
 
-Units that went through placement, clock tree synthesis and global routing
-with positive slack at both corners, but whose detailed routing was not
-finished for this release (`make pnr-report PNR_STAGE=grt`, known issues):
+| unit | config | commit | cells | macros | area um2 | setup slow | setup fast | hold slow | hold fast | DRC | open nets | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| gr_siso_ctrl | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
+| gr_bnd_store | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_bwd_proc | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_fwd_proc | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_llr | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_ilv_agen | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_iter_ctrl | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_crc_combine | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_ext_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_apb_regs | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_ctx_queue | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_job_setup | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_depuncture | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_input_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_out_stage | payload | 0a375b6 | 8,218 | 0 | 125,627 | +2.130 | +7.345 | +0.394 | +0.148 | 0 | 0 | pass |
+| gr_encoder | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_apb_regs | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_job_setup | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_depuncture | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_input_mem | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_iter_ctrl | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_crc_combine | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dec_mem | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_out_stage | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dma_desc | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dma_rd | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dma_wr | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dma_status | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dma_slots | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (commit.txt: missing) |
+| gr_dma_rd_port | gateway | 0a375b6 | 390 | 0 | 3,941 | +4.065 | +5.239 | +0.419 | +0.188 | 0 | 0 | pass |
+| gr_dma_wr_port | gateway | 81a972e | 1,401 | 0 | 15,555 | +3.757 | +5.118 | +0.427 | +0.188 | 0 | 0 | pass |
 
-| unit | configuration | cells | macros | area (um2) | setup slow | setup fast | hold slow | hold fast | detailed routing |
-|---|---|---|---|---|---|---|---|---|---|
-| `gr_fwd_proc` | payload | 25,632 | 0 | 269,487 | +3.525 | +5.578 | +0.363 | +0.205 | stopped in pass 2, 17,260 violations after pass 1 |
-| `gr_bwd_proc` | payload | 22,600 | 0 | 246,323 | +2.021 | +6.962 | +0.204 | +0.204 | stopped in pass 3, 9,083 violations after pass 2 |
-| `gr_iter_ctrl` | payload | 8,473 | 0 | 125,573 | +4.318 | +5.298 | +0.100 | +0.103 | 63 violations left from pass 5 on |
-| `gr_out_stage` | payload | 7,487 | 0 | 113,941 | +1.649 | +7.019 | +0.048 | +0.100 | 53 violations left from pass 6 on |
-| `gr_encoder` | payload | 8,342 | 4 | 492,294 | +6.217 | +8.782 | +0.223 | +0.206 | not finished |
-| `gr_dma_slots` | gateway | 23,174 | 0 | 260,210 | +1.465 | +4.100 | +0.372 | +0.210 | stopped in pass 4, 5,756 violations after pass 3 |
-| `gr_depuncture` | payload | 23,115 | 0 | 324,565 | +1.822 | +4.392 | +0.426 | +0.200 | not run |
-| `gr_dma_wr` | gateway | 35,487 | 0 | 547,978 | +2.308 | +5.527 | +0.553 | +0.215 | not run |
+Every unit of both lists has to be laid out again after the change of the
+port model, the power grid and the global routing settings, and the runs
+above are the ones finished so far (known issues). `gr_siso_ctrl` was run
+to global routing first (`make pnr-report PNR_STAGE=grt`):
 
-The figures of `gr_depuncture` and `gr_dma_wr` come from an earlier run with
-pins one track apart, and the RTL of both units has not changed since. With
-pins two tracks apart, `gr_depuncture` stops in the hold repair after clock
-tree synthesis at the resizer's limit of 20 % added buffers.
-
-`gr_siso_ctrl` stops in global routing with congestion (known issues). After
-clock tree synthesis, with placement parasitics, it has +2.773 ns setup and
-+0.199 ns hold at the slow corner and +5.010 ns and +0.200 ns at the fast
-corner (`make pnr-slack TOP=gr_siso_ctrl SLACK_STAGE=cts`). The other units
-of `PNR_UNITS` and `PNR_GATEWAY_UNITS` have no figures (known issues).
+| unit | config | commit | cells | macros | area um2 | setup slow | setup fast | hold slow | hold fast | DRC | open nets | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| gr_siso_ctrl | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_1_grt.json: missing) |
 
 ## Known issues
 
-- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 10 went through
-  the whole flow clean (README, Layout), so "every net routed, no router
-  DRC violation" holds for those 10 only. This is the second attempt at the
-  layout, and the best figures of the other units are those in the Layout
-  section.
-- With pins one track apart, the router left violations that it never
-  removed next to the clock pin, whose non-default rule asks for wider
-  spacing. With pins two tracks apart those units routed clean
-  (`gr_crc_combine`, `gr_dma_rd_port`, `gr_dma_status`). `gr_iter_ctrl`
-  and `gr_out_stage` still keep 63 and 53 violations, all between Metal3
-  pins at the right edge of the die and VDD, at the pitch of the power
-  rails. A run of `gr_out_stage` with a block power grid that has no core
-  ring (so no via stacks next to the pins) routed with no violation, but
-  ended with -0.006 ns hold at the fast corner, so that grid is not in
-  `syn/flow/pdn.tcl` yet, and the units in the first table were laid out
-  with the ring.
-- Detailed routing of `gr_fwd_proc`, `gr_bwd_proc` and `gr_dma_slots` was
-  stopped for time in its second to fourth pass, with the violation count
-  still falling (17,260, 9,083 and 5,756). On this machine, shared by
-  several layouts, a unit of 20,000 to 25,000 cells needs more than three
-  hours of detailed routing on two threads. `gr_encoder` was still routing
-  when this release was cut.
-- `gr_siso_ctrl` stops in global routing with congestion. Its eight
-  RM_IHPSG13_1P_64x64 macros are 784 um wide and 64 um tall, and the macro
-  placer stacks them in one column, so the nets to their pins crowd the
-  channels between them (an overflow of 34 in an earlier run at 30 %
-  utilization). Wider channels on a taller die (a halo of 60 um above and
-  below each macro, aspect ratio 1.25, 30 %) moved the overflow to the
-  vertical layers (1,207). A macro placement by hand or
-  fewer, squarer buffer macros would be the next step. The setup path
-  through the branch metrics that failed in the previous layout is gone,
-  since the branch metric units now take the half's mode from flops.
-- `gr_depuncture` stops in the hold repair with pins two tracks apart, at
-  the resizer's limit of 20 % added buffers (its figures are from the run
-  with pins one track apart).
-- Not laid out in this release: `gr_ext_mem`, `gr_ctx_queue`,
-  `gr_input_mem` and `gr_dma_rd` (whose RTL changed), and the gateway
-  configuration of the shared units (`gr_apb_regs`, `gr_job_setup`,
-  `gr_depuncture`, `gr_input_mem`, `gr_iter_ctrl`, `gr_crc_combine`,
-  `gr_dec_mem`, `gr_out_stage`).
+- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 3 have been
+  laid out with the current flow and pass (README, Layout), so `make pnr`
+  meets the release requirement for those only, and `make pnr-report`
+  fails on the others for want of a layout. The port model, the power grid
+  and the global routing settings changed for every unit, so all of them
+  have to be laid out again.
+- Ten units routed clean with the flow before this change (commit f682126,
+  core ring, 0.4 ns minimum port delay from the ideal clock): `gr_llr`,
+  `gr_bnd_store`, `gr_ilv_agen`, `gr_crc_combine`, `gr_apb_regs`,
+  `gr_job_setup`, `gr_dma_desc`, `gr_dma_rd_port`, `gr_dma_wr_port` and
+  `gr_dma_status`. Their fast-corner hold slack was +0.017 ns to
+  +0.174 ns. Those not in the table above have not been run again.
+- These units had earlier attempts (two for most) and have not been laid
+  out with the current flow. Their best figures come from the flow
+  before this change, so they name no current layout:
+  - `gr_fwd_proc`: +3.525 ns setup and +0.205 ns hold after global
+    routing, 17,260 violations after the first pass of detailed routing.
+  - `gr_bwd_proc`: +2.021 ns and +0.204 ns, 9,083 violations after the
+    second pass.
+  - `gr_dma_slots`: +1.465 ns and +0.210 ns, 5,756 violations after the
+    third pass. A run to global routing on the RTL before the slot table
+    change showed no overflow, with Metal2 and Metal3 at 24 % and 26 % and
+    Metal4 and Metal5 below 0.4 %, so the global router did not see the
+    crowding that the detailed router met. That led to the new global
+    routing settings.
+  - `gr_iter_ctrl`: +4.318 ns and +0.100 ns, 63 violations between pins
+    and ring vias from pass 5 on.
+  - `gr_encoder`: +6.217 ns and +0.206 ns after global routing, detailed
+    routing not finished.
+  - `gr_depuncture`: +1.822 ns and +0.200 ns after global routing with
+    pins one track apart. With pins two tracks apart it stopped at the
+    resizer's 20 % buffer limit.
+  - `gr_dma_wr`: +2.308 ns and +0.215 ns after global routing with pins
+    one track apart.
+- Never laid out: `gr_ext_mem`, `gr_ctx_queue`, `gr_input_mem`,
+  `gr_dec_mem`, `gr_dma_rd` (whose RTL changed after its last layout) and
+  the gateway configuration of the shared units except those in the table.
+- `gr_siso_ctrl` with the macros in two columns but in rows at the die
+  edges (two logic channels) still ended global routing with an overflow
+  of 1,882, nearly all of it in the strips between the die edge and the
+  macros of the top and bottom rows, where the unit's pins had no way in.
+  The script now keeps the macros off the die edge (three channels).
+- Detailed routing of a unit on this machine, shared by several engineers
+  (a load of about 20 on 8 cores), takes about 10 minutes a pass for
+  8,000 cells on four threads. `gr_out_stage` needed 6 passes (4,419
+  violations after the first, 0 after the sixth) and 77 minutes in all.
+- The port delays count from the clock at the first flop that the SDC
+  finds in the unit. Its insertion delay differs from that of the other
+  flops by the skew of the unit's own tree (0.27 ns to 0.38 ns at the fast
+  corner in `gr_out_stage`), and only the 0.05 ns hold uncertainty covers
+  that difference for the ports. In a chip the neighbour sits on the chip's
+  tree, not on the unit's.
+- At the 0.2 ns hold margin the resizer adds many buffers, 1,427 in
+  `gr_out_stage` (23 % of its instances). Before the repair, 405 of its
+  endpoints under the margin were on flop-to-flop paths without logic and
+  736 on ports that go straight to or from a flop, since the fastest
+  clock-to-Q (0.12 ns) is below the margin. The resizer's limit is 40 %
+  for every unit.
 - No build has been laid out whole or hierarchically. The glue at the
   levels that hold windows (the window level, 363 cells, `gr_ctc_core`'s own
   boundary exchange and command logic, `gr_ctc_engine`) is not laid out
-  alone, and the paths between units are covered by the SDC's port budgets
-  (30 % of the cycle on each side), not timed.
-- The full-size synthesis figures of both builds come from the RTL before
-  this release's last three changes: the branch metric mode flops in
-  `gr_siso_ctrl` (two flops a window), the single job register of
-  `gr_dma_rd` and the R beat moving from `gr_dma_rd_port` to `gr_dma`.
+  alone, because each of these levels holds windows or the whole core and
+  is past 40,000 cells. The paths between units are covered by the SDC's
+  port budgets (30 % of the cycle on each side for setup, the clock-to-Q
+  model for hold), not timed.
+- The full-size synthesis of the gateway build ran on the commit before
+  the slot table change of `gr_dma_slots` (each read port carries only the
+  fields of its reader), whose own module is kept in the hierarchical
+  synthesis, so its figures include read multiplexers of the whole
+  197-bit entry on all three ports instead of 76, 60 and 61 bits. The payload build does not contain the slot table, so
+  its figures are those of the current RTL.
 - The accuracy margin (0.036 dB) is within the statistical noise of 1,000
   frames a point. The loss comes from the sub-window and window-edge
   initialization one iteration late, not from the number formats.
