@@ -292,8 +292,9 @@ to global routing first (`make pnr-report PNR_STAGE=grt`):
   the gateway configuration of the shared units except those in the table.
 - `gr_siso_ctrl` with the macros in two columns but in rows at the die
   edges (two logic channels) still ended global routing with an overflow
-  of 1,882, nearly all of it in the strips between the die edge and the
-  macros of the top and bottom rows, where the unit's pins had no way in.
+  of 1,882, nearly all of it over and beside the macros of the top and
+  bottom rows next to the die edge, where the nets from the unit's pins on
+  those edges had no way in.
   The script now keeps the macros off the die edge (three channels).
 - Detailed routing of a unit on this machine, shared by several engineers
   (a load of about 20 on 8 cores), takes about 10 minutes a pass for
@@ -318,12 +319,15 @@ to global routing first (`make pnr-report PNR_STAGE=grt`):
   is past 40,000 cells. The paths between units are covered by the SDC's
   port budgets (30 % of the cycle on each side for setup, the clock-to-Q
   model for hold), not timed.
-- The full-size synthesis of the gateway build ran on the commit before
-  the slot table change of `gr_dma_slots` (each read port carries only the
-  fields of its reader), whose own module is kept in the hierarchical
-  synthesis, so its figures include read multiplexers of the whole
-  197-bit entry on all three ports instead of 76, 60 and 61 bits. The payload build does not contain the slot table, so
-  its figures are those of the current RTL.
+- Both full-size syntheses and their setup timing ran on commit f682126,
+  with the SDC before the port model changed (the maximum delays, which
+  are all that the setup timing uses on an ideal clock, are the same). The
+  gateway build was therefore synthesized before the slot table change of
+  `gr_dma_slots` (each read port carries only the fields of its reader),
+  whose own module is kept in the hierarchical synthesis, so its figures
+  include read multiplexers of the whole 197-bit entry on all three ports
+  instead of 76, 60 and 61 bits. The payload build does not contain the
+  slot table, so its figures are those of the current RTL.
 - The accuracy margin (0.036 dB) is within the statistical noise of 1,000
   frames a point. The loss comes from the sub-window and window-edge
   initialization one iteration late, not from the number formats.
