@@ -8,6 +8,7 @@ from pathlib import Path
 PLATFORM = "ihp-sg13g2"
 CORNER_LINE = re.compile(r"^CORNER_SLACK (slow|fast) (max|min) (-?\d+\.\d+)$")
 OPEN_LINE = re.compile(r"^OPEN_NETS (\d+)$")
+COMMIT_LINE = re.compile(r"^[0-9a-f]{7}\+?$")
 
 
 class ReportError(Exception):
@@ -16,22 +17,22 @@ class ReportError(Exception):
 
 def metric(metrics, key, path):
     if key not in metrics:
-        raise ReportError(f"{path}: no {key}")
+        raise ReportError(f"{path.name}: no {key}")
     return metrics[key]
 
 
 def read_json(path):
     if not path.is_file():
-        raise ReportError(f"{path}: missing")
+        raise ReportError(f"{path.name}: missing")
     try:
         return json.loads(path.read_text())
     except json.JSONDecodeError as error:
-        raise ReportError(f"{path}: {error}") from error
+        raise ReportError(f"{path.name}: {error}") from error
 
 
 def read_checks(path, final):
     if not path.is_file():
-        raise ReportError(f"{path}: missing")
+        raise ReportError(f"{path.name}: missing")
     slack = {}
     open_nets = None
     for line in path.read_text().splitlines():
@@ -42,14 +43,23 @@ def read_checks(path, final):
         elif opened:
             open_nets = int(opened[1])
         else:
-            raise ReportError(f"{path}: unparsed line {line!r}")
+            raise ReportError(f"{path.name}: unparsed line {line!r}")
     for corner in ("slow", "fast"):
         for delay in ("max", "min"):
             if (corner, delay) not in slack:
-                raise ReportError(f"{path}: no {corner} {delay} slack")
+                raise ReportError(f"{path.name}: no {corner} {delay} slack")
     if final and open_nets is None:
-        raise ReportError(f"{path}: no OPEN_NETS line")
+        raise ReportError(f"{path.name}: no OPEN_NETS line")
     return slack, open_nets
+
+
+def read_commit(path):
+    if not path.is_file():
+        raise ReportError(f"{path.name}: missing")
+    lines = path.read_text().splitlines()
+    if len(lines) != 1 or not COMMIT_LINE.match(lines[0]):
+        raise ReportError(f"{path.name}: unparsed commit {lines!r}")
+    return lines[0]
 
 
 def unit_figures(flow_root, unit, stage):
@@ -58,6 +68,9 @@ def unit_figures(flow_root, unit, stage):
     logs = flow_root / top / "logs" / PLATFORM / top / variant
     reports = flow_root / top / "reports" / PLATFORM / top / variant
     figures = {"unit": top, "config": config or "payload"}
+    if not logs.is_dir():
+        raise ReportError("no layout")
+    figures["commit"] = read_commit(logs / "commit.txt")
 
     if stage == "grt":
         grt_path = logs / "5_1_grt.json"
@@ -88,7 +101,7 @@ def main():
                         help="grt reads the reports after global routing, with no DRC count")
     args = parser.parse_args()
 
-    header = ("unit", "config", "cells", "macros", "area um2", "setup slow", "setup fast",
+    header = ("unit", "config", "commit", "cells", "macros", "area um2", "setup slow", "setup fast",
               "hold slow", "hold fast", "DRC", "open nets", "result")
     print("| " + " | ".join(header) + " |")
     print("|" + "---|" * len(header))
@@ -97,15 +110,18 @@ def main():
         try:
             figures = unit_figures(args.flow_root, unit, args.stage)
         except ReportError as error:
-            print(f"| {unit} | error: {error} |")
+            top, _, config = unit.partition(":")
+            blank = ("",) * (len(header) - 3)
+            print("| " + " | ".join((top, config or "payload", *blank, f"FAIL ({error})")) + " |")
             failed = True
             continue
         slack = figures["slack"]
         routed = args.stage == "grt" or (figures["drc"] == 0 and figures["open"] == 0)
-        clean = min(slack.values()) >= 0.0 and routed
+        # A run on a tree that differs from its commit names no RTL and counts as a failure.
+        clean = min(slack.values()) >= 0.0 and routed and not figures["commit"].endswith("+")
         failed |= not clean
-        row = (figures["unit"], figures["config"], f"{figures['cells']:,}", str(figures["macros"]),
-               f"{figures['area']:,.0f}", f"{slack[('slow', 'max')]:+.3f}",
+        row = (figures["unit"], figures["config"], figures["commit"], f"{figures['cells']:,}",
+               str(figures["macros"]), f"{figures['area']:,.0f}", f"{slack[('slow', 'max')]:+.3f}",
                f"{slack[('fast', 'max')]:+.3f}", f"{slack[('slow', 'min')]:+.3f}",
                f"{slack[('fast', 'min')]:+.3f}",
                "-" if figures["drc"] is None else str(figures["drc"]),

@@ -51,19 +51,32 @@ endif
 ifeq ($(DESIGN_NAME),gr_iter_ctrl)
 export CORE_UTILIZATION = 30
 endif
+# The sequencer's eight RM_IHPSG13_1P_64x64 macros are 784 um wide with every pin on the long
+# edge. The macro placer stacks them in one column, whose channels cannot carry the nets, so a
+# script places them in two columns of four with every pin edge on a logic channel, in a die
+# sized for it (channels of 57 um at the die edges and 115 um in the middle, a 61 um gap
+# between the columns).
+ifeq ($(DESIGN_NAME),gr_siso_ctrl)
+export DIE_AREA = 0 0 1664.64 521.64
+export CORE_AREA = 17.28 17.01 1647.36 504.63
+export MACRO_PLACEMENT_TCL = $(GR_FLOW_DIR)/macros_two_columns.tcl
+export CORE_UTILIZATION =
+endif
+# The recursion processors and the DMA slot table are dense meshes of multiplexers and adders,
+# whose pins crowd Metal2 and Metal3. Detailed routing started with 5,756 to 17,260 violations
+# at 40 % and a placement density of 0.60, so these units get a larger die and spread their cells.
+ifneq ($(filter gr_fwd_proc gr_bwd_proc gr_dma_slots,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
 # Pins sit two tracks apart. At one track the clock pin, which has the wider spacing of its
-# non-default rule, and pins next to the power vias at the die edge leave violations that
-# detailed routing never removes.
+# non-default rule, leaves violations that detailed routing never removes.
 export PLACE_PINS_ARGS ?= -min_distance 2 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 0.2
-# In these units most ports go straight to or from a register (the job record of the iteration
-# controller and the output stage, the status writer's slot entry and AW request) or through a
-# multiplexer (the AXI ports). At 0.2 ns their hold repair needs more buffers than the 20 % of
-# instances that the resizer allows and stops, so they repair to 0.1 ns.
-ifneq ($(filter gr_iter_ctrl gr_out_stage gr_dma_status gr_dma_rd_port gr_dma_wr_port,$(DESIGN_NAME)),)
-export HOLD_SLACK_MARGIN = 0.1
-endif
+export PRE_CTS_TCL = $(GR_FLOW_DIR)/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(GR_FLOW_DIR)/repair_limit.tcl
+export FASTROUTE_TCL = $(GR_FLOW_DIR)/fastroute.tcl
 export TNS_END_PERCENT = 100
 
 # Setup and hold slack by corner after global routing and in the final report
