@@ -244,12 +244,8 @@ the timing repair, area includes the macros, slack is in ns.
 
 Every unit of both lists has to be laid out again after the change of the
 port model, the power grid and the global routing settings, and the runs
-above are the ones finished so far (known issues). `gr_siso_ctrl` was run
-to global routing first (`make pnr-report PNR_STAGE=grt`):
-
-| unit | config | commit | cells | macros | area um2 | setup slow | setup fast | hold slow | hold fast | DRC | open nets | result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| gr_siso_ctrl | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_1_grt.json: missing) |
+above are the ones finished so far (known issues). `gr_siso_ctrl` was run to
+global routing only, which ended with congestion (known issues).
 
 ## Known issues
 
@@ -290,12 +286,18 @@ to global routing first (`make pnr-report PNR_STAGE=grt`):
 - Never laid out: `gr_ext_mem`, `gr_ctx_queue`, `gr_input_mem`,
   `gr_dec_mem`, `gr_dma_rd` (whose RTL changed after its last layout) and
   the gateway configuration of the shared units except those in the table.
-- `gr_siso_ctrl` with the macros in two columns but in rows at the die
-  edges (two logic channels) still ended global routing with an overflow
-  of 1,882, nearly all of it over and beside the macros of the top and
-  bottom rows next to the die edge, where the nets from the unit's pins on
-  those edges had no way in.
-  The script now keeps the macros off the die edge (three channels).
+- `gr_siso_ctrl` still ends global routing with congestion after two
+  trials of the macro placement script. With the rows at the die edges
+  (two logic channels) the overflow was 1,882, nearly all of it over and
+  beside the macros of the top and bottom rows, where the nets from the
+  unit's pins on those edges had no way in. With the rows off the die edge
+  (three channels, the current script) the congestion regions doubled
+  (3,438 in the last report against 1,474), now over the macro pairs at
+  both sides of the die, because the columns sit flush with the core edge
+  and the nets between channels have only the 61 um gap and the 17 um die
+  margins to cross the 129 um pairs. The run was stopped in the router's
+  extra iterations. The next trial is a wider die with a routing gap
+  beside each column as well, or fewer, squarer buffer macros.
 - Detailed routing of a unit on this machine, shared by several engineers
   (a load of about 20 on 8 cores), takes about 10 minutes a pass for
   8,000 cells on four threads. `gr_out_stage` needed 6 passes (4,419
