@@ -124,7 +124,7 @@ minutes on 8 cores.
 | gateway build, W = 16, synthesis | 1,592,273 cells (261 SRAM macros), 35.93 mm2; 1 h 52 min wall on a loaded machine, 4.3 GB peak (slot table before its last change, known issues) | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), 0 of 96,429 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing` |
 | setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), 0 of 189,164 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
-| layout by unit, both builds | 3 of 31 units laid out with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others not yet laid out again (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
+| layout by unit, both builds | 4 of 31 units laid out with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others not yet laid out again (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,332 cells, 36 macros), from X in Icarus | control outputs known from the first edge after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 157 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (208,006 cells, 32 macros), from X in Icarus | control outputs known from the first edge after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 232 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
@@ -237,7 +237,7 @@ the timing repair, area includes the macros, slack is in ns.
 | gr_dma_desc | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_dma_rd | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_dma_wr | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_dma_status | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dma_status | gateway | c1cc13d | 2,740 | 0 | 43,992 | +5.319 | +5.714 | +0.379 | +0.184 | 0 | 0 | pass |
 | gr_dma_slots | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (commit.txt: missing) |
 | gr_dma_rd_port | gateway | 0a375b6 | 390 | 0 | 3,941 | +4.065 | +5.239 | +0.419 | +0.188 | 0 | 0 | pass |
 | gr_dma_wr_port | gateway | 81a972e | 1,401 | 0 | 15,555 | +3.757 | +5.118 | +0.427 | +0.188 | 0 | 0 | pass |
@@ -249,7 +249,7 @@ global routing only, which ended with congestion (known issues).
 
 ## Known issues
 
-- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 3 have been
+- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 4 have been
   laid out with the current flow and pass (README, Layout), so `make pnr`
   meets the release requirement for those only, and `make pnr-report`
   fails on the others for want of a layout. The port model, the power grid
@@ -300,8 +300,9 @@ global routing only, which ended with congestion (known issues).
   beside each column as well, or fewer, squarer buffer macros.
 - Detailed routing of a unit on this machine, shared by several engineers
   (a load of about 20 on 8 cores), takes about 10 minutes a pass for
-  8,000 cells on four threads. `gr_out_stage` needed 6 passes (4,419
-  violations after the first, 0 after the sixth) and 77 minutes in all.
+  8,000 cells on four threads. `gr_out_stage` needed 5 passes (4,419
+  violations after the first, 0 after the fifth) and 77 minutes in all, so
+  the larger units need several hours each.
 - The port delays count from the clock at the first flop that the SDC
   finds in the unit. Its insertion delay differs from that of the other
   flops by the skew of the unit's own tree (0.27 ns to 0.38 ns at the fast
