@@ -330,7 +330,9 @@ Registers
 All registers are 32 bits wide at the byte offsets below. Every access
 completes without wait states. An access to an unmapped offset, a write with
 PSTRB other than 1111 or a refused push completes with PSLVERR, and a read
-that fails returns zero. A write that fails changes nothing, so a push with a
+that fails returns zero. PRDATA is zero outside the access phase of a read,
+so the block's read data can be ORed onto a shared bus. A write that fails
+changes nothing, so a push with a
 bad PSTRB is neither taken nor counted as refused. Writes to read-only
 registers are ignored without error, and reads of the write-only registers
 return zero without error (a read of STATUS_POP removes nothing). Reserved

@@ -92,6 +92,13 @@ rules keep a TLAST beat and its status together without a loss:
   early ends without beats) leave one entry free for a close. Once raised,
   ``close_allow`` stays high until a TLAST beat is taken.
 
+The plan tells a close with a TLAST beat from one without by its symbol
+count, because a burst with a beat has delivered at least two symbols. TLAST
+closes wait in a queue of 4 in the plan so that their statuses keep the TLAST
+order. A found burst is handed to the tracker only when it is its carrier's
+oldest entry, that is, once every earlier status of the carrier has been
+posted.
+
 Ring buffer
 -----------
 
@@ -100,7 +107,76 @@ Word w of carrier c is at address c x 256 + (w mod 256). The even sample of a
 pair waits in a holding register of its carrier until the odd one arrives.
 The buffer keeps two copies of the array, each a two-port RAM behind
 ``gr_ram_2p``, so that the acquisition engine and the tracker each read one
-word a cycle while one word is written.
+word a cycle while one word is written. The RAM is read in the request's own cycle
+and its output registered, because the macro's clock-to-output delay leaves
+no room for the readers' logic in the same cycle. The macros do not handle a
+read and a write of one address in one cycle, so a reader never reads word w
+once the carrier's newest written word is past w + 254. The tracker's
+OVERRUN rule and the plan's LATE check at the acquisition keep to this.
+
+Acquisition engine
+------------------
+
+The engine holds the request, the preamble's coefficients (reordered for
+the word line at the request), the carrier's floor and THRESHOLD. Its
+submodules are:
+
+=====================  ====================================================
+module                 role
+=====================  ====================================================
+``gr_dmd_acq_corr``    line of the last 64 ring words, each sample kept as
+                       xI + xQ and xI - xQ, so that every term of C_g is
+                       one of them or its negative. Each cycle after a
+                       word enters it gives C_g and M for two offsets
+                       (even and odd lane) in three stages: correlations,
+                       energies, metric.
+``gr_dmd_acq_peak``    running peak, its two neighbours, and the C_g of all
+                       three
+``gr_dmd_acq_est``     interpolation weight and the C'_g (three cycles), two
+                       complex multipliers shared by the frequency products
+                       and the segment rotations, one CORDIC for both angles
+``gr_dmd_acq_frac``    15-step shift-subtract divider of the timing fraction
+``gr_dmd_acq_amp``     normalization, the square-root tables and the two
+                       products of amplitude and gain
+``gr_dmd_cordic``      vectoring CORDIC: half plane and length, then the
+                       normalized vector, then 3 micro-rotations a cycle, 7
+                       cycles from start to angle
+``gr_dmd_acq_noise``   sample power, then the floor update a cycle later
+=====================  ====================================================
+
+The line holds line segment j (positions 8j to 8j + 7) against preamble
+segment G - 1 - j, so the frequency products need no reordering. The word
+that completes a window gives the offsets t and t + 1 of its two lanes, and
+the peak search takes the even lane first, which keeps the earliest of
+equal peaks. R x N x P is formed in the first three cycles of a search and
+compared with M0 x 2^17 in the cycle after the last metric.
+
+A search takes P + 2H + 1 reads. A detected burst's result follows
+P + 2H + 38 cycles after the first read (134 at P = 64 and H = 16), and a
+missed one 30 cycles earlier. After the result, the engine is ready again
+in the next cycle.
+
+Tracker scheduling
+------------------
+
+In each cycle the scheduler picks at most one
+carrier by round robin, starting after the carrier it picked last. A carrier
+is eligible when all of these hold:
+
+- it holds a burst,
+- its burst is ending, or its next visit reads nothing (d >= 3), or the
+  ring reported the word it reads written at least two cycles earlier,
+- it was not picked in any of the previous 7 cycles,
+- the tracker's output queue (10 entries) has room for the symbols of every
+  visit in flight and of this one.
+
+A start is taken only for a carrier that holds no burst and was not picked
+in the previous 7 cycles, and only when no other start was taken in the
+previous 7 cycles. A start that can be taken takes the cycle's pick, and no
+visit is picked in that cycle. Each part of a carrier's state is read no
+earlier than the cycle of the pick and written back at most 7 cycles after
+it was read, so two picks of one carrier 8 cycles apart need no bypass. A
+visit's symbol reaches the output queue 7 cycles after its pick.
 
 Scheduling and spacing
 ----------------------

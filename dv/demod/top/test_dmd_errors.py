@@ -1,9 +1,10 @@
 import cocotb
+import numpy as np
 import pytest
 
 import dmd_lib
 from dmd_lib import (ABORTED, CONFIG_ERROR, DETECTED, LATE, MISSED, OVERRUN, RATE_ERROR_RESULT,
-                     DemodTb, Scene, regs, scene_settings, tm)
+                     DemodTb, Scene, merge_schedule, regs, scene_settings, tm)
 
 
 async def start(dut, seed, watchdog=120_000):
@@ -408,8 +409,52 @@ async def status_full(dut):
 
 # PYTEST
 
+@cocotb.test()
+async def disable_queued(dut):
+    """A carrier disabled while its acquisition request waits behind others' searches."""
+    tb = await start(dut, seed=210, watchdog=200_000)
+    cfg = tb.cfg
+    if cfg.carriers < 2:
+        return
+    # Carrier 1's region ends last. With three carriers its request waits in the queue behind
+    # carrier 2's staged request while carrier 0's region is searched; with two it waits staged.
+    order = [0, 2, 1] if cfg.carriers >= 3 else [0, 1]
+    periods = {carrier: 8.0 for carrier in order}
+    phases = {carrier: float(2 * carrier) for carrier in order}
+    settings = scene_settings(tb.rng, preamble_segments=(8, 8, 8, 8))
+    first_cycle = dmd_lib.cycles_now() + 1_500  # after the configuration writes
+    lengths = {carrier: 6_000 for carrier in periods}
+    cycles = merge_schedule({c: (periods[c], phases[c], lengths[c]) for c in periods},
+                            first_cycle)
+    scene = Scene(tb, settings, periods)
+    scene.phases = phases
+    target = first_cycle + 8_000
+    region_tail = dmd_lib.dsp.MF_DELAY + 2 * 16 + 2 * 64 + 3
+    plans = {}
+    for rank, carrier in enumerate(order):
+        index = int(np.searchsorted(cycles[carrier], target + 16 * rank))
+        plans[carrier] = scene.add(carrier, index - region_tail, half_window=16,
+                                   data_symbols=200, timing=tb.rng.uniform(-4, 4))
+    # a later burst of carrier 1, pushed once the carrier is enabled again
+    again = scene.add(1, scene.next_start(plans[1]) + 1_200, data_symbols=100, lead=200)
+    await scene.setup()
+    tb.start_polling()
+    scene.build(first_cycle, lengths=lengths)
+    pusher = cocotb.start_soon(tb.run_plans())
+    region_end = plans[1].start + region_tail
+    await tb.until(int(cycles[1][region_end]) + 24)
+    await tb.write(regs.CARRIER_EN, cfg.carrier_mask & ~2)
+    await tb.cycles(600)
+    await tb.write(regs.CARRIER_EN, cfg.carrier_mask)
+    await pusher
+    await tb.finish()
+    for carrier in order:
+        expected = [ABORTED, DETECTED] if carrier == 1 else [DETECTED]
+        assert results_of(tb, carrier) == expected, (carrier, results_of(tb, carrier))
+    assert again.start > plans[1].start
+
 CASES = ["refused_push", "config_errors", "late_entries", "missed", "overrun", "rate_error",
-         "carrier_disable", "superframe", "status_full"]
+         "carrier_disable", "disable_queued", "superframe", "status_full"]
 
 
 @pytest.mark.parametrize("build", ["c16", "c2"])

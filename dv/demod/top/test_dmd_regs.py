@@ -41,6 +41,13 @@ async def registers(dut):
             await tb.write(addr, pattern)
             await tb.read_check(addr)
 
+    # read data is driven only in the access phase of a successful read
+    for addr, value in ((regs.ID, regs.ID_VALUE), (regs.BUILD, cfg.build_word)):
+        await tb.read_check(addr, value, "read before the idle check")
+        for _ in range(3):
+            await tb.cycles(1)
+            assert int(dut.apb_prdata.value) == 0, "PRDATA not zero outside a read access"
+
     # read-only registers ignore writes without an error
     for addr in (regs.ID, regs.BUILD, regs.STATE, regs.PLAN_LEVEL0, regs.PLAN_LEVEL1,
                  regs.STATUS_0, regs.STATUS_0 + 12, regs.SF_COUNT, regs.SAMPLE_COUNT + 4):
