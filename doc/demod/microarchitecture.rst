@@ -97,7 +97,10 @@ count, because a burst with a beat has delivered at least two symbols. TLAST
 closes wait in a queue of 4 in the plan so that their statuses keep the TLAST
 order. A found burst is handed to the tracker only when it is its carrier's
 oldest entry, that is, once every earlier status of the carrier has been
-posted.
+posted. The demapper relies on this rule. The close of a burst without
+beats does not pass through the output FIFO, so it would overtake the TLAST
+beat of an earlier burst of the same carrier if that burst were still in
+the FIFO (assertion ``a_burst_after_close``).
 
 Ring buffer
 -----------

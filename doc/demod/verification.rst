@@ -92,6 +92,38 @@ high throughout. The latency is counted from the cycle the burst's last input
 sample is taken (interface specification, Burst life) to the cycle its TLAST
 beat is taken.
 
+Formal proofs
+-------------
+
+``make formal`` runs two suites of the demodulator beside the decoder's.
+Each property is an immediate assertion in a harness and the same property
+is a concurrent assertion in the unit, which the tests run in Verilator.
+
+=========  ==========================================  ====================================
+suite      properties                                  bound
+=========  ==========================================  ====================================
+dmd_sched  ``gr_dmd_track_sched`` at 3 carriers with   spacing: unbounded (abc pdr);
+           free inputs: no carrier picked or started   cover: depth 24
+           twice within 8 cycles, one carrier a cycle,
+           picks only for a burst with credit and a
+           word reported two cycles earlier, starts
+           exactly when the rules allow, a ready
+           carrier picked within 3 picks of others
+dmd_demap  ``gr_dmd_demap`` at 2 carriers, 4-beat      order: bounded, depth 16 (abc bmc3);
+           FIFO: AXI hold, every beat of a carrier's   cover: depth 14
+           oldest open burst, start of burst on the
+           first beat only, the expected beats and
+           one TLAST a burst, TKEEP and zero lanes,
+           one close a burst in carrier order with
+           its result and count, closes only with
+           close_allow
+=========  ==========================================  ====================================
+
+The demapper harness fixes the symbol value and the LLR scale, so it checks
+the zero lanes but no soft value, and it assumes the plan's rule that a
+carrier's next burst starts only after the previous close. No proof covers
+the plan's one status a taken entry yet.
+
 What is not covered
 -------------------
 

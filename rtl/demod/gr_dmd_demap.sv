@@ -465,6 +465,41 @@ module gr_dmd_demap #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take |-> head.start == !out_open_q[carrier_index_t'(head.carrier)]);
 
+  // Closes owed a carrier: its burst has ended on the input and its close has not left. The
+  // plan starts a carrier's next burst only after that close, which keeps the closes in the
+  // carrier's order, because a close without a beat passes the FIFO.
+  logic           [Carriers-1:0] in_open_q;
+  logic           [Carriers-1:0] owed_q;
+  carrier_index_t                sym_index;
+  carrier_index_t                close_index;
+
+  assign sym_index   = carrier_index_t'(sym_i.carrier);
+  assign close_index = carrier_index_t'(close_o.carrier);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_open_q <= '0;
+      owed_q    <= '0;
+    end else begin
+      if (close_valid_o) owed_q[close_index] <= 1'b0;
+      if (accept) begin
+        in_open_q[sym_index] <= sym_i.kind == SymData;
+        if (sym_i.kind != SymData) owed_q[sym_index] <= 1'b1;
+      end
+    end
+  end
+
+  a_burst_after_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && !in_open_q[sym_index] |-> !owed_q[sym_index]);
+
+  a_close_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid_o |-> owed_q[close_index]);
+
+  a_close_with_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && head.last |-> close_valid_o && close_o.carrier == head.carrier);
+
   a_close_with_allow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid_o |-> close_allow_i);
 

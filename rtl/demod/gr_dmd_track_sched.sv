@@ -217,6 +217,17 @@ module gr_dmd_track_sched #(
   a_pick_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(touched));
 
+  // Starts of any carriers are eight cycles apart too, and a visit is picked only with credit.
+  for (genvar lag = 1; lag < MfRateGap; lag++) begin : g_start_spacing
+    a_start_spacing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) start_take_o |-> !$past(
+        start_take_o, lag
+    ));
+  end
+
+  a_pick_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_o |-> credit_i);
+
   a_pick_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & ~active_q) == '0);
 

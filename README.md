@@ -9,6 +9,11 @@ Convolutional Turbo Decoder" (Sections III and IV). It runs on one 64 MHz
 clock and targets IHP SG13G2. This is version 1.0, which the ID register
 reports (0x47520100).
 
+The repository also holds the first companion block, a multi-carrier TDMA
+burst demodulator with timing and carrier recovery (`gr_tdma_demod`), which
+can be used alone. It is described in its own section below (TDMA burst
+demodulator), and it shares only the generic wrappers with the decoder.
+
 ```
             APB4                    s_axis (64-bit soft values, tag + start of burst in TUSER)
               |                        |
@@ -75,7 +80,8 @@ The register header for software is `sw/gr_ctc_regs.h`.
 | `formal/` | SymbiYosys proofs |
 | `syn/` | elaboration check, flow configuration and constraints, area and timing reports, ACS timing setup |
 | `doc/` | specification (reStructuredText) |
-| `sw/` | register header |
+| `sw/` | register headers `gr_ctc_regs.h` (decoder) and `gr_dmd_regs.h` (demodulator) |
+| `rtl/demod/`, `dv/demod/`, `doc/demod/` | the demodulator's RTL, tests and model, and specification |
 
 ## Use
 
@@ -87,12 +93,12 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the payload build at W = 1 and W = 8 and the gateway build at W = 16 |
-| `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on the payload build at W = 1 and W = 8, the gateway build at W = 16 and the demodulator at 16 and 2 carriers |
+| `make elab` | Yosys elaboration of the same builds, fails on latches, loops, undriven or multiply driven nets |
 | `make test` | model tests, unit tests and top-level tests on fixed seeds |
 | `make formal` | SymbiYosys proofs |
-| `make coverage` | line and branch coverage over the test suite |
-| `make mutants` | the mutant table run against its tests |
+| `make coverage` | line and branch coverage over the test suite, by block |
+| `make mutants` | the decoder's and the demodulator's mutant tables run against their tests |
 | `make accuracy` | accuracy of the bit-exact model against the floating-point decoder |
 | `make timing-acs` | ACS and traceback loops synthesized and timed alone at the slow corner |
 | `make synth` | OpenROAD flow synthesis of `TOP` (default `gr_ctc_payload`, `FLIST=rtl/gateway.f` for the gateway), with run time and peak memory |
@@ -103,9 +109,12 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make pnr-report` | commit, cells, area, slack by corner, DRC count and open nets of every unit of both lists, from the flow's reports; fails on a missing or unreadable report, on any violation and on a run whose tree differed from its commit |
 | `make pnr-slack` | slack by corner of the finished layout of `TOP`, or with `SLACK_STAGE=cts` of its placement after clock tree synthesis |
 | `make gate` | synthesizes `TOP` at one window and runs one top-level test on the netlist in Icarus, starting from X |
+| `make lint-demod`, `make elab-demod` | lint and elaboration of the demodulator alone (both are also part of `make lint` and `make elab`) |
+| `make accuracy-demod` | accuracy figures of the demodulator's bit-exact model, outside CI |
 
-CI (`.ci/run`) runs `make lint elab test formal coverage mutants`, about 25
-minutes on 8 cores.
+CI (`.ci/run`) runs `make lint elab test formal coverage mutants` over both
+blocks. The decoder alone took about 25 minutes on 8 cores; the demodulator's
+tests, coverage and mutants add to that.
 
 ## Measured results
 
@@ -334,3 +343,129 @@ global routing only, which ended with congestion (known issues).
 - The accuracy margin (0.036 dB) is within the statistical noise of 1,000
   frames a point. The loss comes from the sub-window and window-edge
   initialization one iteration late, not from the number formats.
+- The DMA read proof assumes that a beat of an aborted job, left in the
+  input reader's output register, is taken before its slot is allocated
+  again, and that a slot is never reallocated while the loader requests
+  it. By reading the loader we find that it takes such a beat in the
+  abort's own cycle (its TREADY in the idle state does not depend on the
+  abort) or drains it, but no proof or directed test covers the case.
+
+## TDMA burst demodulator
+
+The demodulator (`gr_tdma_demod`, package `gr_dmd_pkg`) is a companion block
+that can be used alone. It takes the channelized samples of up to 16
+carriers of a multi-frequency TDMA return link on one AXI4-Stream input,
+finds each planned burst by its preamble, recovers its timing, frequency,
+phase and amplitude, and delivers 8-bit soft values per coded bit in the
+decoder's sign convention and lane order, tagged per burst. It shares only
+the generic wrappers (`gr_fifo`, `gr_ram_1p`, `gr_ram_2p`, `gr_rr_arb`,
+`gr_rst_sync`) with the decoder. Its ID register reads 0x47440100.
+
+```
+                 APB4 --> gr_dmd_regs (settings, plan push, status FIFO, counters, irq)
+                                |  ^
+                                v  | statuses
+  s_axis_sample --> input --> gr_dmd_plan (counters, queues, burst life, statuses)
+  {Q, I}, TID,      register     |        |  requests  ^ results      | start, abort
+  TUSER marker         |         |        v            |              v
+                       +--> gr_dmd_mf --> gr_dmd_buf --> gr_dmd_acq   gr_dmd_track --> gr_dmd_demap --> m_axis_soft
+                            33 taps,      512-sample     correlation,  Farrow, Gardner,   max-log,      64-bit, TKEEP,
+                            per-carrier   ring a         peak, CORDIC, PI loops, NCO,     packing,      TID, TUSER
+                            delay lines   carrier        noise floor   phase loop         output FIFO   {start, tag}
+```
+
+### Features
+
+- 1 to 16 carriers (build parameter), each enabled at run time, up to one
+  sample a cycle in aggregate and one sample of a carrier every 8 cycles,
+  any mix of rates, 2 samples a symbol, clock offsets of +-100 ppm.
+- Bursts of 16 to 64 preamble symbols (four preambles in a table) and 32 to
+  8,192 data symbols, QPSK, 8PSK or 16QAM with Gray mapping, per burst.
+- A plan of 4 pending entries a carrier, pushed through APB with a 32-bit
+  start index on a free-running per-carrier sample counter, superframe
+  markers latched per carrier, half-range comparisons across the counter's
+  wrap.
+- 33-tap run-time matched filter, segmented preamble correlation over
+  windows of up to +-16 symbols, detection against a per-carrier noise
+  floor, fractional timing, frequency, phase and amplitude estimates.
+- Tracking of one symbol of one carrier a visit with cubic interpolation,
+  Gardner timing loop and a data-aided then decision-directed phase loop.
+- Max-log soft values scaled in sixteenths, packed eight to a beat per
+  carrier, one TLAST per started burst, statuses in TLAST order with the
+  estimates, counters by outcome, interrupt.
+
+The specification is in `doc/demod/`: `algorithm.rst`, `interface.rst`,
+`microarchitecture.rst`, `design_review.rst` (review rows D1 to D7 with their
+tests) and `verification.rst`. The register header is `sw/gr_dmd_regs.h`.
+RTL is in `rtl/demod/` (file list `demod.f`, lint wrapper in
+`rtl/demod/lint/`), tests and model in `dv/demod/`.
+
+### Use
+
+`make lint`, `make elab`, `make test`, `make formal`, `make coverage` and
+`make mutants` cover the demodulator beside the decoder. `make lint-demod`
+and `make elab-demod` check it alone at 16 carriers with a 32-bit counter and
+at the small build of the tests (two carriers, 16-bit counter).
+`make accuracy-demod` runs the accuracy figures on the bit-exact model (about
+25 minutes on 3 workers, outside CI), and `make accuracy-demod
+ACCURACY_DEMOD_ARGS=--quick` a short run that judges nothing.
+
+### Measured results
+
+| figure | result | requirement | measured by |
+|---|---|---|---|
+| throughput: 16 carriers at 4 Msample/s each, back-to-back bursts of 32 preamble and 224 data symbols, 8-symbol guards, windows of +-8 symbols, mixed modulations, aligned starts, no back-pressure | 64 of 64 bursts DETECTED, no OVERRUN, TREADY never low | every burst DETECTED, no OVERRUN, TREADY never low | `make test` (`dv/demod/top/test_dmd_perf.py` throughput, 16 carriers) |
+| latency under that load, last input sample to TLAST beat | 345 cycles worst, 296.5 mean | at most 1,000 cycles | `make test` (`test_dmd_perf.py` throughput) |
+| latency, one carrier at 8 Msample/s, 256 symbols, 32-symbol preamble, +-8 window | 201 cycles worst of 3 bursts | at most 400 cycles | `make test` (`test_dmd_perf.py` latency) |
+| acquisition, first read to result, P = 64, H = 16 | 134 cycles | at most 136 cycles | `make test` (`dv/demod/units/test_acq.py` budget) |
+| missed bursts, Es/N0 = 1 dB, P = 32, H = 8, THRESHOLD 1,152, NOISE_SHIFT 10 | 8e-4 over 10,000 bursts (1.2e-3 counting 4 bursts found more than one sample off) | at most 1e-3 | `make accuracy-demod` |
+| false detections over 10,000 noise-only windows, same threshold | 4e-4 | at most 1e-3 | `make accuracy-demod` |
+| uncoded BER loss at 1e-2, 1,024-symbol bursts | QPSK 0.15 dB, 8PSK 1.07 dB, 16QAM 0.37 dB | at most 0.3, 0.5 and 0.8 dB | `make accuracy-demod` |
+| coded FER, rate 1/2, N = 424, QPSK, against ideally synchronized soft values | ideal receiver 1 % at 1.52 dB, demodulator above 1 % up to 5.0 dB (gap more than 3.48 dB) | within 0.5 dB | `make accuracy-demod` |
+| synthesis of `gr_tdma_demod`, 16 carriers, hierarchical | 871,538 cells (32 SRAM macros), 14.97 mm2, 53,817 flops | none stated | `make area TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
+| setup slack before placement, slow corner | +3.54 ns worst over 62,105 endpoints with the two valid enables of the matched filter taken as ideal; -20.59 ns with them unbuffered | no negative slack | `make synth-timing TOP=gr_tdma_demod FLOW_RESULTS=build/flow/gr_tdma_demod/results/ihp-sg13g2/gr_tdma_demod/area` |
+| line and branch coverage of `rtl/demod` | 97.6 % lines, 96.2 % branches, 8 of 8 cover points | 90 % lines and branches | `make coverage` (demodulator's tests alone) |
+| mutants, the demodulator's own table of 30 rows (`dv/demod/mutants/table.csv`, deliberate test bugs) | 26 killed, 2 proved equivalent by eqy (DM17, DM19), 2 waived with their reasons (DM01, DM24) | at most two waived | `make mutants` |
+| SymbiYosys proofs of the demodulator: tracker scheduler spacing, starts and progress at 3 carriers; demapper order, beats, one TLAST and one close a burst at 2 carriers | 4 of 4 tasks pass: spacing unbounded (abc pdr), order bounded at depth 16, two cover tasks | every task passes | `make formal` (suites `dmd_sched`, `dmd_demap`) |
+
+The accuracy figures come from one run of `make accuracy-demod` (seed 2026,
+3 workers, 1,423 s) with the recommended loop settings. The synthesis was
+run before the tracker's constant tables were split to stay within the
+flow's 4,096-bit memory limit, with that limit raised to 16,384 bits for the
+run, and the tables were mapped to logic either way.
+
+### Known issues
+
+- The coded frame error rate misses its target by more than 3 dB. At
+  Es/N0 = 2 dB the phase loop needs a start frequency within about 2e-4 to
+  3e-4 cycle a symbol, while the Cramer-Rao bound of any estimate from a
+  32-symbol preamble is about 1.7e-3, so the loop loses lock on most
+  bursts. A frequency detector on the data symbols feeding the loop's
+  integrator, or more known symbols, is needed. This is the first attempt
+  at the figure.
+- The 8PSK BER loss is 1.07 dB against 0.5 dB: 2 of 240 bursts lose lock
+  (one at 12.97 dB sets the figure). The acquisition now estimates the
+  frequency at the fractional timing, which halved the lost bursts.
+- Detection meets both rates when a burst found at the wrong peak counts
+  as found (8e-4 missed, 4e-4 false), but 4 of 10,000 bursts were found
+  10 to 30 samples off, which gives 1.2e-3 if they count as missed. The
+  thresholds that meet both rates on this sample span only 1,104 to 1,200.
+- The two valid flops of the matched filter drive 1,120 and 2,141 enables,
+  which fail setup before placement without buffering. A buffer tree from
+  placement should close them (+14.6 ns without the fanout delay), which
+  no layout has confirmed yet. The demodulator has not been laid out.
+- The acquisition's LATE check at the take (480 samples behind) cannot be
+  reached at the top under legal rates and plans, and the same-cycle rules
+  of the interface are not forced by a directed test.
+- An early build fired the two-port RAM's collision assertion once in the
+  ring buffer (reset in mid-traffic on the small build). It has not
+  recurred since the units settled, and its cause was not found.
+- The gain is fixed from the acquisition for the whole burst, with no gain
+  tracking, which costs most on 16QAM.
+- `gr_dmd_plan.sv` holds about 670 lines of logic, above the style's
+  600.
+- The demodulator's formal proofs cover the scheduler and the demapper
+  only. That every taken plan entry produces exactly one status is checked
+  by assertions and the top-level tests, not proved. The demapper proof
+  fixes the symbol value and the LLR scale, uses a 4-beat FIFO and is
+  bounded at 16 cycles.
