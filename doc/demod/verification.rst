@@ -124,6 +124,20 @@ the zero lanes but no soft value, and it assumes the plan's rule that a
 carrier's next burst starts only after the previous close. No proof covers
 the plan's one status a taken entry yet.
 
+Mutants
+-------
+
+The demodulator has its own table of 30 one-line faults
+(``dv/demod/mutants/table.csv``), deliberate test bugs drawn once with shuf
+over ``rtl/demod`` by ``dv/mutants/draw.py --block demodulator``, half in
+control logic. ``make mutants`` applies each to a copy and runs its test.
+26 are killed. DM19 is proved equivalent by eqy, and DM24 by eqy at the
+default of 16 carriers only, with the argument for smaller builds in
+``dv/demod/mutants/waivers.csv``. DM17 (a no-op cast, whose eqy proof does
+not finish in the CORDIC's partition) and DM01 (a credit fault in the
+demapper that needs a FIFO level the top cannot force) are waived with
+their reasons in the same file.
+
 What is not covered
 -------------------
 

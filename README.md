@@ -462,6 +462,10 @@ run, and the tables were mapped to logic either way.
   recurred since the units settled, and its cause was not found.
 - The gain is fixed from the acquisition for the whole burst, with no gain
   tracking, which costs most on 16QAM.
+- Mutant DM01 (the demapper reserves one beat instead of two for a last
+  symbol) survives every test and is waived. It overflows the output FIFO
+  only when such a symbol is alone in flight with exactly one free entry,
+  which no test reaches.
 - `gr_dmd_plan.sv` holds about 670 lines of logic, above the style's
   600.
 - The demodulator's formal proofs cover the scheduler and the demapper
