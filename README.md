@@ -424,7 +424,7 @@ ACCURACY_DEMOD_ARGS=--quick` a short run that judges nothing.
 | coded FER, rate 1/2, N = 424, QPSK, against ideally synchronized soft values | ideal receiver 1 % at 1.52 dB, demodulator above 1 % up to 5.0 dB (gap more than 3.48 dB) | within 0.5 dB | `make accuracy-demod` |
 | synthesis of `gr_tdma_demod`, 16 carriers, hierarchical | 871,538 cells (32 SRAM macros), 14.97 mm2, 53,817 flops | none stated | `make area TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
 | setup slack before placement, slow corner | +3.54 ns worst over 62,105 endpoints with the two valid enables of the matched filter taken as ideal; -20.59 ns with them unbuffered | no negative slack | `make synth-timing TOP=gr_tdma_demod FLOW_RESULTS=build/flow/gr_tdma_demod/results/ihp-sg13g2/gr_tdma_demod/area` |
-| line and branch coverage of `rtl/demod` | 97.6 % lines, 96.2 % branches, 8 of 8 cover points | 90 % lines and branches | `make coverage` (demodulator's tests alone) |
+| line and branch coverage of `rtl/demod` | 97.8 % lines, 97.0 % branches, 8 of 8 cover points | 90 % lines and branches | `make coverage` |
 | mutants, the demodulator's own table of 30 rows (`dv/demod/mutants/table.csv`, deliberate test bugs) | 26 killed, 2 equivalent (DM19 proved by eqy, DM24 proved by eqy at 16 carriers only), 2 waived with their reasons (DM01, DM17) | at most two waived | `make mutants` |
 | SymbiYosys proofs of the demodulator: tracker scheduler spacing, starts and progress at 3 carriers; demapper order, beats, one TLAST and one close a burst at 2 carriers | 4 of 4 tasks pass: spacing unbounded (abc pdr), order bounded at depth 16, two cover tasks | every task passes | `make formal` (suites `dmd_sched`, `dmd_demap`) |
 
