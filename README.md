@@ -113,8 +113,9 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make accuracy-demod` | accuracy figures of the demodulator's bit-exact model, outside CI |
 
 CI (`.ci/run`) runs `make lint elab test formal coverage mutants` over both
-blocks. The decoder alone took about 25 minutes on 8 cores; the demodulator's
-tests, coverage and mutants add to that.
+blocks, about an hour on 8 cores: the tests about 14 minutes, the proofs 6,
+coverage 13, and the mutants of both tables with their equivalence proofs
+the rest.
 
 ## Measured results
 
