@@ -54,11 +54,11 @@ endif
 # The sequencer's eight RM_IHPSG13_1P_64x64 macros are 784 um wide with every pin on the long
 # edge. The macro placer stacks them in one column, whose channels cannot carry the nets, so a
 # script places them in two columns of four with every pin edge on a logic channel, in a die
-# sized for it (channels of 57 um at the die edges and 115 um in the middle, a 61 um gap
-# between the columns).
+# sized for it (channels of 71 um at the core edges and 142 um in the middle, vertical gaps of
+# 55 um beside each column and 110 um between them).
 ifeq ($(DESIGN_NAME),gr_siso_ctrl)
-export DIE_AREA = 0 0 1664.64 521.64
-export CORE_AREA = 17.28 17.01 1647.36 504.63
+export DIE_AREA = 0 0 1823.52 574.56
+export CORE_AREA = 17.28 17.01 1806.24 557.55
 export MACRO_PLACEMENT_TCL = $(GR_FLOW_DIR)/macros_two_columns.tcl
 export CORE_UTILIZATION =
 endif

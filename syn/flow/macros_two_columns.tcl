@@ -1,8 +1,11 @@
 # Macros in two columns of four rows, with three logic channels across the core. The macros have
 # all their pins on one long edge, so the rows are placed back to back in pairs and every macro
 # faces a channel: row 1 faces the bottom channel, rows 2 and 3 the middle one and row 4 the top
-# one. No macro sits at the die edge, so the unit's pins on every edge reach a channel, and the gap
-# between the columns carries the vertical routing.
+# one. No macro sits at the die edge, so the unit's pins on every edge reach a channel.
+#
+# Nets between channels cross the macro pairs only through vertical gaps. With the columns flush
+# against the core edge the one middle gap congested, so a quarter of the free width goes to each
+# side of the core and half to the middle.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -26,12 +29,14 @@ if {[llength $macros] != 8} {
 set master [[lindex $macros 0 1] getMaster]
 set width [expr {double([$master getWidth]) / $dbu}]
 set height [expr {double([$master getHeight]) / $dbu}]
-set column_gap [expr {$core_ux - $core_lx - 2 * $width}]
+set free_width [expr {$core_ux - $core_lx - 2 * $width}]
+set side_gap [expr {$free_width / 4}]
+set column_gap [expr {$free_width / 2}]
 set free_height [expr {$core_uy - $core_ly - 4 * $height}]
 set edge_channel [expr {$free_height / 4}]
 set middle_channel [expr {$free_height / 2}]
-if {$column_gap < 20 || $edge_channel < 20} {
-  error "core too small for two macro columns: gap $column_gap um, channel $edge_channel um"
+if {$side_gap < 20 || $edge_channel < 20} {
+  error "core too small for two macro columns: side gap $side_gap um, channel $edge_channel um"
 }
 
 # Rows and sites from the lower left corner of the core. The upper row of a pair starts on the
@@ -53,7 +58,7 @@ set row_y [list \
   $upper_y \
   [snap_up [expr {$upper_y + $height}] $row_height]]
 set row_orientation {R0 MX R0 MX}
-set column_x [list 0.0 [expr {$core_ux - $core_lx - $width}]]
+set column_x [list $side_gap [expr {$core_ux - $core_lx - $width - $side_gap}]]
 
 # Standard cells keep clear of the pin edge, so that the pins stay reachable.
 set pin_keepout 6.0
