@@ -1107,3 +1107,121 @@ def random_rates(rng, carriers, aggregate=1.0):
         rate = min(1.0 / RATE_GAP, aggregate * weight / total)
         periods[carrier] = max(float(RATE_GAP), 1.0 / rate)
     return periods
+
+
+# CYCLE-EXACT STIMULUS
+
+async def access_at(tb, cycle, write, addr, data=0, strb=0xF):
+    """An APB access whose access phase is sampled at the edge of the given cycle.
+
+    The setup phase is driven at the falling edge before edge cycle - 1, so the call must come
+    before that edge. Writes are reported to the model, except a push, whose outcome the test
+    decides. Returns the monitor's record of the transfer.
+    """
+    dut = tb.dut
+    own = tb.__dict__.setdefault("exact_accesses", set())
+    async with tb.apb.lock:
+        # The master clears the bus at the edge after its last access, so one edge passes
+        # before the bus is driven here, unless the last access was one of these.
+        transfers = tb.apb.transfers
+        at_fall = int(get_sim_time("ps")) - cycles_now() * PERIOD_PS == PERIOD_PS // 2
+        if not (at_fall and cycles_now() == cycle - 2 and transfers
+                and transfers[-1].cycle in own):
+            if not transfers or transfers[-1].cycle not in own:
+                await RisingEdge(dut.clk_i)
+            while cycles_now() < cycle - 2:
+                await RisingEdge(dut.clk_i)
+            await FallingEdge(dut.clk_i)
+        assert cycles_now() == cycle - 2, f"access for cycle {cycle} set up too late"
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = int(write)
+        dut.apb_paddr.value = addr
+        dut.apb_pwdata.value = data
+        dut.apb_pstrb.value = strb
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.apb_penable.value = 1
+        count = len(tb.apb.transfers)
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        release_bus(dut)
+        record = tb.apb.transfers[count]
+        own.add(record.cycle)
+    assert record.cycle == cycle, f"access completed at cycle {record.cycle}, not {cycle}"
+    if write and (addr & 0xFFC) != regs.PLAN_PUSH:
+        tb.model.write(cycle, addr, data, strb)
+    return record
+
+
+def release_bus(dut):
+    """The idle bus as the master leaves it, which drives PWRITE only for its writes."""
+    for name in ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata", "apb_pstrb"):
+        getattr(dut, name).value = 0
+
+
+def model_push(tb, cycle, completed=()):
+    """Report a taken push to the model, with entries the test saw complete at the ports.
+
+    The model counts only entries that end at the head as surely done, so a place freed by a
+    TLAST beat that the test timed itself is passed in completed.
+    """
+    model = tb.model
+    original = model.surely_done
+    known = {id(entry) for entry in completed}
+    model.surely_done = lambda at: original(at) | known
+    try:
+        taken = model.push(cycle)
+    finally:
+        del model.surely_done
+    assert taken, f"model refuses the push at cycle {cycle}"
+    return taken
+
+
+class ReadyControl:
+    """Output TREADY from a set of cycles, so that a test takes each beat at a chosen edge."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.cycles = set()
+        self.always = False
+        self.first = cycles_now() + 1
+        tb.pause = self._pattern()
+
+    def _pattern(self):
+        while True:
+            edge = cycles_now() + 1
+            yield not (self.always or edge in self.cycles)
+
+    def take_at(self, cycle):
+        self.cycles.add(cycle)
+
+    def head(self):
+        """The beat offered at the output now, or None."""
+        dut = self.tb.dut
+        if not int(dut.m_axis_tvalid.value):
+            return None
+        return tm.Beat(int(dut.m_axis_tdata.value), int(dut.m_axis_tkeep.value),
+                       int(dut.m_axis_tid.value), int(dut.m_axis_tuser.value),
+                       bool(int(dut.m_axis_tlast.value)))
+
+    async def take_until(self, wanted, limit=50_000):
+        """Take beats one at a time until the offered beat satisfies wanted; returns it."""
+        tb = self.tb
+        for _ in range(limit):
+            await tb.cycles(1)
+            await FallingEdge(tb.dut.clk_i)
+            beat = self.head()
+            if beat is not None and wanted(beat):
+                return beat
+            if beat is not None:
+                # the edge after this one already has its TREADY
+                self.take_at(cycles_now() + 2)
+                await tb.cycles(1)
+        raise AssertionError(f"no wanted beat offered within {limit} cycles")
+
+    def release(self):
+        """TREADY high again; the model learns of the stall."""
+        self.always = True
+        self.tb.pause = None
+        self.tb.model.stall(self.first, cycles_now())
