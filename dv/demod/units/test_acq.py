@@ -1,9 +1,10 @@
+import os
 import random
 
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import gr_dmd_model as model
 from common.runner import run
@@ -526,3 +527,114 @@ async def reset_mid_search(dut):
 def test_acq():
     run("demod_acq", "tb_acq", "test_acq", sources=[*RTL_SOURCES, *TB_SOURCES], flist=None,
         seed=1)
+
+
+# LATE AT THE TAKE
+
+PLAN_ACQ = "tb_plan_acq"
+LATE_BEHIND = 480
+
+
+@cocotb.test(skip=os.environ.get("COCOTB_TOPLEVEL") != PLAN_ACQ)
+async def late_at_take(dut):
+    """A request held back until its region is 479, 480 or more samples behind at the take."""
+    rng = np.random.default_rng(110)
+    settings = model.Settings(preamble_symbols=[[int(rng.integers(0, 4)) for _ in range(64)]
+                                                for _ in range(PREAMBLES)],
+                              preamble_segments=[2, 4, 6, 8], threshold=RECOMMENDED_THRESHOLD)
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
+    for behind in (LATE_BEHIND - 1, LATE_BEHIND, LATE_BEHIND - 2, LATE_BEHIND + 1, 505):
+        for name in ("in_valid_i", "in_carrier_i", "fsample_valid_i", "fsample_carrier_i",
+                     "fsample_index_i", "mem_we_i", "mem_carrier_i", "mem_word_i", "mem_data_i",
+                     "push_valid_i", "push_start_i", "push_carrier_i", "push_half_window_i",
+                     "push_preamble_i", "push_modulation_i", "push_data_symbols_i",
+                     "push_tag_i"):
+            getattr(dut, name).value = 0
+        dut.carrier_enable_i.value = 1
+        dut.preamble_segments_i.value = sum(segments << (4 * index) for index, segments
+                                            in enumerate(settings.preamble_segments))
+        dut.preamble_symbols_i.value = pack_preambles(settings.preamble_symbols)
+        dut.threshold_i.value = settings.threshold
+        dut.hold_i.value = 1
+        dut.rst_ni.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await FallingEdge(dut.clk_i)
+
+        # an entry of carrier 0 with H = 0 and 16 preamble symbols, pushed before its region
+        start, tag = 100, behind & 0xFF
+        centre = start + model.MF_DELAY
+        region_start = centre - 4
+        region_end = centre + 2 * 16 + 3
+        dut.push_valid_i.value = 1
+        dut.push_start_i.value = start
+        dut.push_half_window_i.value = 0
+        dut.push_data_symbols_i.value = 64
+        dut.push_tag_i.value = tag
+        await FallingEdge(dut.clk_i)
+        assert int(dut.push_ready_o.value), "push refused"
+        dut.push_valid_i.value = 0
+
+        # samples every 8 cycles until the region start is behind by the given count
+        samples = rng.integers(-300, 300, size=(region_start + behind, 2))
+        queued = None
+        for index in range(region_start + behind):
+            dut.in_valid_i.value = 1
+            dut.fsample_valid_i.value = 1
+            dut.fsample_index_i.value = index
+            if index % 2:
+                dut.mem_we_i.value = 1
+                dut.mem_word_i.value = index // 2
+                dut.mem_data_i.value = pack_word(samples[index - 1], samples[index])
+            await FallingEdge(dut.clk_i)
+            for name in ("in_valid_i", "fsample_valid_i", "mem_we_i"):
+                getattr(dut, name).value = 0
+            for _ in range(7):
+                if queued is None and int(dut.acq_queue_level_o.value):
+                    queued = index
+                assert not int(dut.status_valid_o.value), "status before the take"
+                await FallingEdge(dut.clk_i)
+        # the request waits once the word of the region's last sample is written
+        assert queued == region_end | 1, f"request queued at sample {queued}"
+
+        # the take, with the counter still for the cycles around it
+        for _ in range(16):
+            await FallingEdge(dut.clk_i)
+        dut.hold_i.value = 0
+        taken = False
+        status = None
+        start_fields = None
+        for _ in range(400):
+            await ReadOnly()
+            taken = taken or bool(int(dut.req_taken_o.value))
+            if int(dut.status_valid_o.value):
+                status = {name: int(getattr(dut, f"status_{name}_o").value)
+                          for name in ("tag", "carrier", "result", "timing", "freq",
+                                       "amplitude", "phase", "metric")}
+            if int(dut.trk_start_valid_o.value):
+                start_fields = {name: int(getattr(dut, f"trk_{name}_o").value)
+                                for name in ("position", "fraction", "freq", "phase", "gain")}
+            await FallingEdge(dut.clk_i)
+            if status or start_fields:
+                break
+        if behind >= LATE_BEHIND:
+            assert start_fields is None, f"behind {behind}: tracked {start_fields}"
+            assert status == {"tag": tag, "carrier": 0, "result": model.LATE, "timing": 0,
+                              "freq": 0, "amplitude": 0, "phase": 0, "metric": 0}, (
+                f"behind {behind}: status {status}")
+        else:
+            request = model.AcqRequest(centre=centre, half_window=0, preamble=0, segments=2)
+            expected = expected_fields(model.acquire(samples, request, settings, 0))
+            assert taken and status is None and start_fields is not None, (
+                f"behind {behind}: status {status}, no tracker start")
+            assert expected["detected"], "the model misses a region with a floor of zero"
+            got = {**start_fields, "freq": signed(start_fields["freq"], 16)}
+            want = {name: expected[name] for name in got}
+            assert got == want, f"behind {behind}: start {got}, model {want}"
+        dut._log.info("behind %d: %s", behind, "LATE" if status else "searched")
+
+
+def test_acq_late_at_take():
+    run("demod_plan_acq", PLAN_ACQ, "test_acq", sources=["dv/demod/units/tb/tb_plan_acq.sv"],
+        flist="rtl/demod/demod.f", seed=1, testcase="late_at_take")
