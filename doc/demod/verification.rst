@@ -32,7 +32,7 @@ bursts of every modulation with no bit error.
 Unit tests
 ----------
 
-The two hardest units have testbenches of their own in ``dv/demod/units``.
+The hardest units have testbenches of their own in ``dv/demod/units``.
 
 ==============  ===============================  ==============================================
 test            unit under test                  checks
@@ -44,6 +44,11 @@ test_acq        gr_dmd_acq with a ring model     every preamble length, H = 0 an
                                                  averaging, hold and override, reset in
                                                  mid-search; every result field against the
                                                  model
+test_acq        gr_dmd_plan and gr_dmd_acq with  the LATE check at the take: a request held
+(late_at_take)  a ring model and a hold on the   until its region is 478 to 505 samples
+                acquisition request              behind, LATE from 480 on with zero estimates,
+                                                 searched below with the start fields against
+                                                 the model
 test_track      gr_dmd_track with a ring model   every modulation, clock offset of +-100 ppm
                 and written events, 16 carriers  with slips both ways, frequency offsets to
                 and one                          +-2 %, back-pressure, abort in mid-burst and
@@ -51,6 +56,12 @@ test_track      gr_dmd_track with a ring model   every modulation, clock offset 
                                                  its threshold, reset in mid-burst, counter
                                                  wrap, loop shifts 0 to 31; every symbol and
                                                  every ring read against the model
+test_demap      gr_dmd_demap, 16 carriers        interleaved bursts of every modulation and
+                                                 LLR scale with early ends and back-pressure,
+                                                 a burst's last symbol alone with one output
+                                                 FIFO entry free, last symbols of up to six
+                                                 carriers in flight at FIFO levels 20 to 31;
+                                                 every beat and close against the model
 ==============  ===============================  ==============================================
 
 Top-level tests
@@ -82,6 +93,22 @@ test_dmd_review       one directed test for each review row D1 to D7 (design
 test_dmd_perf         throughput and latency against the targets
 test_dmd_scoreboard   the scoreboard itself on model-made traffic and on
                       planted faults, so that it cannot pass everything
+test_dmd_same_cycle   every same-cycle rule of the interface on the small build,
+                      each pair of events driven into one cycle and the cycle
+                      checked at the ports: a push to a full queue with its
+                      head's status, a pop with a status posted (FIFO holding
+                      one, and empty), RW1C clears of RATE_ERROR, SF_FLAGS and
+                      IRQ_STATUS with their set, a NOISE_FLOOR write with the
+                      averaging step, a counter write with its increment,
+                      CARRIER_EN against pushes and entries, RATE_ERROR against
+                      a disable, a push in the cycle of the region's first
+                      sample, a push and a marker in the first cycle after
+                      reset, disables around a queued request
+test_dmd_ring         the ring on the small build: reset at random points of
+                      random traffic over 36 seeds and three initial states,
+                      regions that end at the newest sample and trackers at
+                      the writer at several rates, output holds whose release
+                      falls at every cycle within 12 of the overrun threshold
 ====================  ==========================================================
 
 The throughput test runs 16 carriers at 4 Msample/s each (one sample a cycle
