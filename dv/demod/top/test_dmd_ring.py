@@ -2,7 +2,7 @@ import random
 
 import cocotb
 import pytest
-from cocotb.triggers import Timer
+from cocotb.triggers import RisingEdge, Timer
 
 import dmd_lib
 from dmd_lib import (DETECTED, OVERRUN, PERIOD_PS, DemodTb, Scene, cycles_now, regs,
@@ -61,10 +61,13 @@ def reset_point(scene, rng):
 
 
 async def reset_anywhere(tb, rng, cycles):
-    """Reset asserted at a random time within the cycle, not only at a falling edge."""
+    """Reset asserted at a random time within the cycle, at times in the step of a rising edge."""
     tb.in_reset = True
     tb.apb.in_reset = True
-    await Timer(rng.randrange(1, PERIOD_PS), "ps")
+    if rng.random() < 0.25:
+        await RisingEdge(tb.dut.clk_i)
+    else:
+        await Timer(rng.randrange(1, PERIOD_PS), "ps")
     tb.dut.rst_ni.value = 0
     await tb.reset(cycles=cycles)
 
