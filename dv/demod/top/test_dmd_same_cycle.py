@@ -128,7 +128,7 @@ async def push_against_completion(dut):
     assert beat_at(tb, tlast).last, "the head's TLAST beat was not taken"
     assert refused.slverr, "push in the cycle the head's status was posted was taken"
     tb.refused += 1
-    assert not taken.slverr, "push in the cycle after the head's status was posted was refused"
+    assert not taken.slverr, "push at the access after the head's status was posted was refused"
     model_push(tb, tlast + posted + 2, completed=[tb.model.taken(0)[len(plans) - 1]])
     ready.release()
 
