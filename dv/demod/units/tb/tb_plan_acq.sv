@@ -2,88 +2,88 @@
 module tb_plan_acq
   import gr_dmd_pkg::*;
 (
-  input  logic                                               clk_i,
-  input  logic                                               rst_ni,
+  input  logic                                                clk_i,
+  input  logic                                                rst_ni,
   // settings
-  input  logic [     MaxCarriers-1:0]                        carrier_enable_i,
-  input  logic [       Preambles-1:0][    SegmentsWidth-1:0] preamble_segments_i,
-  input  logic [       Preambles-1:0][PreambleMax-1:0][ 1:0] preamble_symbols_i,
-  input  logic [  ThresholdWidth-1:0]                        threshold_i,
+  input  logic [     MaxCarriers-1:0]                         carrier_enable_i,
+  input  logic [       Preambles-1:0][SegmentsWidth-1:0]      preamble_segments_i,
+  input  logic [       Preambles-1:0][  PreambleMax-1:0][1:0] preamble_symbols_i,
+  input  logic [  ThresholdWidth-1:0]                         threshold_i,
   // input samples, counted
-  input  logic                                               in_valid_i,
-  input  logic [    CarrierWidth-1:0]                        in_carrier_i,
+  input  logic                                                in_valid_i,
+  input  logic [    CarrierWidth-1:0]                         in_carrier_i,
   // filtered samples and ring writes
-  input  logic                                               fsample_valid_i,
-  input  logic [    CarrierWidth-1:0]                        fsample_carrier_i,
-  input  logic [      IndexWidth-1:0]                        fsample_index_i,
-  input  logic                                               mem_we_i,
-  input  logic [    CarrierWidth-1:0]                        mem_carrier_i,
-  input  logic [      IndexWidth-1:0]                        mem_word_i,
-  input  logic [ 4*SampleWidth-1:0]                          mem_data_i,
+  input  logic                                                fsample_valid_i,
+  input  logic [    CarrierWidth-1:0]                         fsample_carrier_i,
+  input  logic [      IndexWidth-1:0]                         fsample_index_i,
+  input  logic                                                mem_we_i,
+  input  logic [    CarrierWidth-1:0]                         mem_carrier_i,
+  input  logic [      IndexWidth-1:0]                         mem_word_i,
+  input  logic [   4*SampleWidth-1:0]                         mem_data_i,
   // plan push
-  input  logic                                               push_valid_i,
-  output logic                                               push_ready_o,
-  input  logic [      IndexWidth-1:0]                        push_start_i,
-  input  logic [    CarrierWidth-1:0]                        push_carrier_i,
-  input  logic [ HalfWindowWidth-1:0]                        push_half_window_i,
-  input  logic [PreambleSelWidth-1:0]                        push_preamble_i,
-  input  logic [                 1:0]                        push_modulation_i,
-  input  logic [       DataWidth-1:0]                        push_data_symbols_i,
-  input  logic [        TagWidth-1:0]                        push_tag_i,
+  input  logic                                                push_valid_i,
+  output logic                                                push_ready_o,
+  input  logic [      IndexWidth-1:0]                         push_start_i,
+  input  logic [    CarrierWidth-1:0]                         push_carrier_i,
+  input  logic [ HalfWindowWidth-1:0]                         push_half_window_i,
+  input  logic [PreambleSelWidth-1:0]                         push_preamble_i,
+  input  logic [                 1:0]                         push_modulation_i,
+  input  logic [       DataWidth-1:0]                         push_data_symbols_i,
+  input  logic [        TagWidth-1:0]                         push_tag_i,
   // requests held back by the test
-  input  logic                                               hold_i,
-  output logic                                               req_valid_o,
-  output logic                                               req_taken_o,
-  output logic [                 6:0]                        acq_queue_level_o,
+  input  logic                                                hold_i,
+  output logic                                                req_valid_o,
+  output logic                                                req_taken_o,
+  output logic [                 6:0]                         acq_queue_level_o,
   // statuses
-  output logic                                               status_valid_o,
-  output logic [        TagWidth-1:0]                        status_tag_o,
-  output logic [    CarrierWidth-1:0]                        status_carrier_o,
-  output logic [                 3:0]                        status_result_o,
-  output logic [                15:0]                        status_timing_o,
-  output logic [       FreqWidth-1:0]                        status_freq_o,
-  output logic [        AmpWidth-1:0]                        status_amplitude_o,
-  output logic [      PhaseWidth-1:0]                        status_phase_o,
-  output logic [     MetricWidth-1:0]                        status_metric_o,
+  output logic                                                status_valid_o,
+  output logic [        TagWidth-1:0]                         status_tag_o,
+  output logic [    CarrierWidth-1:0]                         status_carrier_o,
+  output logic [                 3:0]                         status_result_o,
+  output logic [                15:0]                         status_timing_o,
+  output logic [       FreqWidth-1:0]                         status_freq_o,
+  output logic [        AmpWidth-1:0]                         status_amplitude_o,
+  output logic [      PhaseWidth-1:0]                         status_phase_o,
+  output logic [     MetricWidth-1:0]                         status_metric_o,
   // tracker starts
-  output logic                                               trk_start_valid_o,
-  output logic [      IndexWidth-1:0]                        trk_position_o,
-  output logic [       FracWidth-1:0]                        trk_fraction_o,
-  output logic [       FreqWidth-1:0]                        trk_freq_o,
-  output logic [      PhaseWidth-1:0]                        trk_phase_o,
-  output logic [       GainWidth-1:0]                        trk_gain_o
+  output logic                                                trk_start_valid_o,
+  output logic [      IndexWidth-1:0]                         trk_position_o,
+  output logic [       FracWidth-1:0]                         trk_fraction_o,
+  output logic [       FreqWidth-1:0]                         trk_freq_o,
+  output logic [      PhaseWidth-1:0]                         trk_phase_o,
+  output logic [       GainWidth-1:0]                         trk_gain_o
 );
 
   localparam int unsigned RingWords = ring_words(GR_DMD_CFG);
 
-  settings_t    settings;
-  plan_entry_t  push_entry;
-  sample_t      fsample;
-  written_t     written;
-  acq_req_t     acq_req;
-  acq_rsp_t     acq_rsp;
-  trk_start_t   trk_start;
-  trk_abort_t   trk_abort;
-  close_t       close;
-  status_t      status;
-  ring_rd_req_t rd;
-  ring_word_t   rd_data;
+  settings_t                                      settings;
+  plan_entry_t                                    push_entry;
+  sample_t                                        fsample;
+  written_t                                       written;
+  acq_req_t                                       acq_req;
+  acq_rsp_t                                       acq_rsp;
+  trk_start_t                                     trk_start;
+  trk_abort_t                                     trk_abort;
+  close_t                                         close;
+  status_t                                        status;
+  ring_rd_req_t                                   rd;
+  ring_word_t                                     rd_data;
 
-  logic plan_req_valid;
-  logic acq_req_ready;
-  logic acq_rsp_valid;
-  logic rd_valid;
-  logic fsample_outside;
-  logic trk_abort_valid;
-  logic close_allow;
-  logic unused;
+  logic                                           plan_req_valid;
+  logic                                           acq_req_ready;
+  logic                                           acq_rsp_valid;
+  logic                                           rd_valid;
+  logic                                           fsample_outside;
+  logic                                           trk_abort_valid;
+  logic                                           close_allow;
+  logic                                           unused;
 
-  logic [MaxCarriers-1:0] superframe;
-  logic [MaxCarriers-1:0][IndexWidth-1:0] sf_count;
-  logic [MaxCarriers-1:0][IndexWidth-1:0] sample_count;
-  logic [MaxCarriers-1:0][2:0] plan_level;
-  logic [MaxCarriers-1:0][NoiseWidth-1:0] noise_floor;
-  index_t in_index;
+  logic         [MaxCarriers-1:0]                 superframe;
+  logic         [MaxCarriers-1:0][IndexWidth-1:0] sf_count;
+  logic         [MaxCarriers-1:0][IndexWidth-1:0] sample_count;
+  logic         [MaxCarriers-1:0][           2:0] plan_level;
+  logic         [MaxCarriers-1:0][NoiseWidth-1:0] noise_floor;
+  index_t                                         in_index;
 
   always_comb begin
     settings                   = '0;
@@ -185,9 +185,9 @@ module tb_plan_acq
 
   // RING MEMORY
 
-  ring_word_t                                          memory      [MaxCarriers * RingWords];
+  ring_word_t                                      memory       [MaxCarriers * RingWords];
   logic       [CarrierWidth+$clog2(RingWords)-1:0] read_addr_q;
-  logic                                                read_valid_q;
+  logic                                            read_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (mem_we_i) memory[{mem_carrier_i, mem_word_i[$clog2(RingWords)-1:0]}] <= mem_data_i;
@@ -208,10 +208,10 @@ module tb_plan_acq
   assign status_phase_o     = status.phase;
   assign status_metric_o    = status.metric;
 
-  assign trk_position_o = trk_start.position;
-  assign trk_fraction_o = trk_start.fraction;
-  assign trk_freq_o     = trk_start.freq;
-  assign trk_phase_o    = trk_start.phase;
-  assign trk_gain_o     = trk_start.gain;
+  assign trk_position_o     = trk_start.position;
+  assign trk_fraction_o     = trk_start.fraction;
+  assign trk_freq_o         = trk_start.freq;
+  assign trk_phase_o        = trk_start.phase;
+  assign trk_gain_o         = trk_start.gain;
 
 endmodule
