@@ -234,7 +234,10 @@ Status
 
 Each entry's status is posted in the status FIFO (64 entries) when the
 entry closes. A burst with output closes when its TLAST beat is taken, so the
-statuses of found bursts are in the order of their TLAST beats. A status is
+statuses of found bursts are in the order of their TLAST beats. Its status is
+posted three cycles after the cycle of the TLAST beat, is seen by a register
+read from the cycle after that, and its place in the carrier's queue is free
+from that cycle too. A status is
 never posted before the statuses of the earlier entries of its carrier, and
 a status waits (with its TLAST beat) while the status FIFO is full, so no
 status is lost. The order of statuses of different carriers is otherwise

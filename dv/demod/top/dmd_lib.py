@@ -205,7 +205,10 @@ class DemodTb:
         self.model = tm.TransactionModel(self.cfg)
         self.errors = []
 
-        dut.rst_ni.value = 0
+        # Reset falls just after time zero, so that it has an edge even when the simulator's
+        # random initial value of rst_ni is already low.
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self._assert_reset_at_start())
         dut.s_axis_tvalid.value = 0
         dut.s_axis_tdata.value = 0
         dut.s_axis_tid.value = 0
@@ -298,11 +301,12 @@ class DemodTb:
                     last_valid = None
                 else:
                     last_valid = beat
-            elif last_valid is not None:
+            elif last_valid is not None and not self.in_reset:
                 self.protocol.append(f"cycle {now}: TVALID dropped before the beat was taken")
                 last_valid = None
             if self.in_reset:
-                if valid:
+                # the first edge is where a reset without a falling edge takes effect
+                if valid and not (self.reset_done is None and now <= 1):
                     self.protocol.append(f"cycle {now}: beat offered in reset")
                 last_valid = None
 
@@ -414,6 +418,10 @@ class DemodTb:
             self.pause = None
             self.model.stall(self.held_from, cycles_now())
 
+    async def _assert_reset_at_start(self):
+        await Timer(1, "ps")
+        self.dut.rst_ni.value = 0
+
     async def reset(self, cycles=5, on_release=None):
         """Reset, with TREADY, PREADY, TVALID and irq_o checked low until it has passed.
 
@@ -430,9 +438,13 @@ class DemodTb:
         self._order_dirty = True
         self.presented = None
         self._drive(dut.s_axis_tvalid, 0)
-        for _ in range(cycles):
+        # A synchronized reset that starts low by chance has no falling edge, so at the start
+        # the flops behind it reset only at the first clock edge.
+        first_check = 0 if self.reset_done is not None else 1
+        for edge in range(cycles):
             await RisingEdge(dut.clk_i)
-            self.check_quiet("in reset")
+            if edge >= first_check:
+                self.check_quiet("in reset")
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
         release = cycles_now() + 1  # first edge after the release

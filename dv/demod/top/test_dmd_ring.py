@@ -78,9 +78,6 @@ async def quiet_reset(tb, pusher, rng):
     async with tb.pop_lock:
         async with tb.apb.lock:
             pusher.cancel()
-            # A beat left waiting would read as TVALID dropped, so the output drains first.
-            tb.set_backpressure(0)
-            await tb.cycles(2)
             when = cycles_now()
             await reset_anywhere(tb, rng, rng.randrange(1, 4))
     return when

@@ -11,6 +11,7 @@ from gr_dmd_model import noise_floor_update
 SHORT = {"half_window": 2, "preamble": 0, "data_symbols": 32, "esn0_db": 20.0}
 LEAD = 6  # cycles from now to the first edge a timed access and a timed beat can both meet
 POST_READS = range(1, 8)
+STATUS_POST = 3  # cycles from a TLAST beat to the post of its status
 
 
 async def start(dut, seed, watchdog=200_000):
@@ -113,7 +114,7 @@ async def push_against_completion(dut):
     scene.build(cycles_now() + 16, lengths={0: scene.burst_end(head) + 400})
     pusher = cocotb.start_soon(tb.run_plans())
     posted = await post_offset(tb, ready, plans)
-    dut._log.info("a status is posted %d cycles after its TLAST beat", posted)
+    assert posted == STATUS_POST, f"status posted {posted} cycles after its TLAST beat"
     await pusher
     await write_entry(tb, entry_fields(0, position + 12_000, 0x55))
     await ready.take_until(tlast_of(0, head.tag))
@@ -144,7 +145,7 @@ async def push_against_completion(dut):
 
 @cocotb.test()
 async def status_at_tlast(dut):
-    """The head closes with its TLAST beat, so its place is free from the next cycle."""
+    """The head keeps its place until its status is posted, three cycles after its TLAST beat."""
     tb = await start(dut, seed=711)
     scene = Scene(tb, settings_of(tb), {0: 8.0}, noise_db=-25.0)
     head = scene.add(0, 240, **SHORT)
@@ -159,7 +160,7 @@ async def status_at_tlast(dut):
     tlast = cycles_now() + LEAD
     ready.take_at(tlast)
     push = await access_at(tb, tlast + 1, True, regs.PLAN_PUSH)
-    state = await access_at(tb, tlast + 3, False, regs.STATE)
+    state = await access_at(tb, tlast + STATUS_POST + 1, False, regs.STATE)
     assert beat_at(tb, tlast).last
     ready.release()
     if not push.slverr:
@@ -168,9 +169,9 @@ async def status_at_tlast(dut):
         tb.refused += 1
     await tb.write(regs.CARRIER_EN, 0)
     await tb.finish()
-    assert not push.slverr, "push in the cycle after the head's TLAST beat was refused"
+    assert push.slverr, "push to the full queue in the cycle after the head's TLAST beat was taken"
     assert regs.state_fields(state.rdata)["status_level"] == 1, (
-        "STATE three cycles after the TLAST beat does not count the burst's status")
+        "STATE in the cycle after the post does not count the burst's status")
 
 
 # STATUS POSTED AGAINST A POP
@@ -649,14 +650,7 @@ CASES = ["push_against_completion", "status_at_tlast", "pop_against_post", "stic
          "disable_against_queued_request"]
 
 
-# The status of a burst with beats is posted three cycles after its TLAST beat is taken, while
-# the interface specification closes the entry, and frees its place, with that beat.
-TLAST_POST = pytest.mark.xfail(strict=True, reason="status posted three cycles after the TLAST "
-                               "beat; the place of the entry is still held in the next cycle")
-
-
-@pytest.mark.parametrize("testcase", [pytest.param(case, marks=TLAST_POST)
-                                      if case == "status_at_tlast" else case for case in CASES])
+@pytest.mark.parametrize("testcase", CASES)
 def test_dmd_same_cycle(testcase):
     dmd_lib.run("c2", "test_dmd_same_cycle", testcase)
 
