@@ -102,6 +102,23 @@ beats does not pass through the output FIFO, so it would overtake the TLAST
 beat of an earlier burst of the same carrier if that burst were still in
 the FIFO (assertion ``a_burst_after_close``).
 
+Matched filter
+--------------
+
+A sample passes six registers from ``in_valid`` to ``out_valid``: the read
+of its carrier's delay line and fill count, the pre-add of the symmetric
+taps, the 34 products, four group sums a rail, the final sum, and the
+rounding and saturation. It leaves exactly 6 cycles after it enters, in
+input order. The shifted line is written back in the cycle of the pre-add.
+
+Only the valid flops of the pipeline are reset. The data registers of the
+first five stages have no enable and load in every cycle, and the delay
+lines are read in every cycle, because an enable on them would make one
+valid flop drive more than a thousand flops (the products alone are 1,122
+bits). The output register keeps its enable, so ``out_sample`` holds the
+last filtered sample between valids. An idle cycle reads line 0 when the
+input's carrier number lies past the last carrier.
+
 Ring buffer
 -----------
 

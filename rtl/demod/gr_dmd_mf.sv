@@ -124,12 +124,15 @@ module gr_dmd_mf #(
 
   // READ STAGE
 
+  // The data registers up to the output load in every cycle and only the valid flops are reset.
+  // An enable on them would make one valid flop drive more than a thousand of them.
   logic           valid1_q;
   carrier_index_t slot1_q;
   carrier_t       carrier1_q;
   index_t         index1_q;
   in_iq_t         sample1_q;
   fill_t          fill1_q;
+  carrier_index_t read_index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,14 +143,16 @@ module gr_dmd_mf #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      slot1_q    <= in_index;
-      carrier1_q <= in_sample_i.carrier;
-      index1_q   <= in_sample_i.index;
-      sample1_q  <= in_sample_i.iq;
-      fill1_q    <= fill_q[in_index];
-    end
+    slot1_q    <= in_index;
+    carrier1_q <= in_sample_i.carrier;
+    index1_q   <= in_sample_i.index;
+    sample1_q  <= in_sample_i.iq;
+    fill1_q    <= fill_q[read_index];
   end
+
+  // The lines are read in every cycle, so an idle carrier number past the last carrier reads
+  // line 0 instead.
+  assign read_index = (32'(in_index) < Carriers) ? in_index : '0;
 
   // DELAY LINES
 
@@ -189,8 +194,8 @@ module gr_dmd_mf #(
       .waddr_i(slot1_q),
       .wdata_i(line_wdata[bank]),
       .wmask_i({BankWidth{1'b1}}),
-      .re_i   (in_valid_i),
-      .raddr_i(in_index),
+      .re_i   (1'b1),
+      .raddr_i(read_index),
       .rdata_o(line_rdata[bank])
     );
   end
@@ -211,15 +216,13 @@ module gr_dmd_mf #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid1_q) begin
-      carrier2_q <= carrier1_q;
-      index2_q   <= index1_q;
-      for (int unsigned rail = 0; rail < Rails; rail++) begin
-        for (int unsigned k = 0; k < MfCoefs - 1; k++) begin
-          pre2_q[rail][k] <= pre_t'(rail_of(tap[k], rail)) + pre_t'(rail_of(tap[MfTaps-1-k], rail));
-        end
-        pre2_q[rail][MfCoefs-1] <= pre_t'(rail_of(tap[MfCoefs-1], rail));
+    carrier2_q <= carrier1_q;
+    index2_q   <= index1_q;
+    for (int unsigned rail = 0; rail < Rails; rail++) begin
+      for (int unsigned k = 0; k < MfCoefs - 1; k++) begin
+        pre2_q[rail][k] <= pre_t'(rail_of(tap[k], rail)) + pre_t'(rail_of(tap[MfTaps-1-k], rail));
       end
+      pre2_q[rail][MfCoefs-1] <= pre_t'(rail_of(tap[MfCoefs-1], rail));
     end
   end
 
@@ -239,14 +242,12 @@ module gr_dmd_mf #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid2_q) begin
-      carrier3_q <= carrier2_q;
-      index3_q   <= index2_q;
-      for (int unsigned rail = 0; rail < Rails; rail++) begin
-        for (int unsigned k = 0; k < MfCoefs; k++) begin
-          product3_q[rail][k] <= product_t'(pre2_q[rail][k]) *
-              product_t'($signed(settings_i.mf_coef[k]));
-        end
+    carrier3_q <= carrier2_q;
+    index3_q   <= index2_q;
+    for (int unsigned rail = 0; rail < Rails; rail++) begin
+      for (int unsigned k = 0; k < MfCoefs; k++) begin
+        product3_q[rail][k] <= product_t'(pre2_q[rail][k]) *
+            product_t'($signed(settings_i.mf_coef[k]));
       end
     end
   end
@@ -267,20 +268,18 @@ module gr_dmd_mf #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid3_q) begin
-      carrier4_q <= carrier3_q;
-      index4_q   <= index3_q;
-      for (int unsigned rail = 0; rail < Rails; rail++) begin
-        for (int unsigned group = 0; group < Groups; group++) begin
-          group_t sum;
-          sum = '0;
-          for (int unsigned member = 0; member < GroupSize; member++) begin
-            if (group * GroupSize + member < MfCoefs) begin
-              sum = sum + group_t'(product3_q[rail][group*GroupSize+member]);
-            end
+    carrier4_q <= carrier3_q;
+    index4_q   <= index3_q;
+    for (int unsigned rail = 0; rail < Rails; rail++) begin
+      for (int unsigned group = 0; group < Groups; group++) begin
+        group_t sum;
+        sum = '0;
+        for (int unsigned member = 0; member < GroupSize; member++) begin
+          if (group * GroupSize + member < MfCoefs) begin
+            sum = sum + group_t'(product3_q[rail][group*GroupSize+member]);
           end
-          group4_q[rail][group] <= sum;
         end
+        group4_q[rail][group] <= sum;
       end
     end
   end
@@ -299,22 +298,21 @@ module gr_dmd_mf #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid4_q) begin
-      carrier5_q <= carrier4_q;
-      index5_q   <= index4_q;
-      for (int unsigned rail = 0; rail < Rails; rail++) begin
-        acc_t sum;
-        sum = '0;
-        for (int unsigned group = 0; group < Groups; group++) begin
-          sum = sum + acc_t'(group4_q[rail][group]);
-        end
-        acc5_q[rail] <= sum;
+    carrier5_q <= carrier4_q;
+    index5_q   <= index4_q;
+    for (int unsigned rail = 0; rail < Rails; rail++) begin
+      acc_t sum;
+      sum = '0;
+      for (int unsigned group = 0; group < Groups; group++) begin
+        sum = sum + acc_t'(group4_q[rail][group]);
       end
+      acc5_q[rail] <= sum;
     end
   end
 
   // ROUND AND SATURATE
 
+  // The output register keeps its enable, so the port holds the last sample between valids.
   logic    out_valid_q;
   sample_t out_sample_q;
 
@@ -362,6 +360,18 @@ module gr_dmd_mf #(
       in_valid_i |-> ##6 out_valid_o && out_sample_o.index == $past(
       in_sample_i.index, 6
   ));
+
+  a_out_carrier :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i |-> ##6 out_sample_o.carrier == $past(
+      in_sample_i.carrier, 6
+  ));
+
+  a_out_from_input :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(in_valid_i, 6));
+
+  a_out_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid5_q |=> $stable(out_sample_o));
 
   if (History % Banks != 0) begin : g_bank_check
     $error("the delay line must split evenly into %0d banks", Banks);
