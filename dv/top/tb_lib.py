@@ -61,6 +61,11 @@ SOB = 1 << 8  # start of burst in TUSER
 RATE_HALF_MASK = (0x5D7, 12)  # A, B, Y1 and Y2 of every couple
 
 
+async def _assert_reset_at_start(dut):
+    await Timer(1, "ps")
+    dut.rst_ni.value = 0
+
+
 def cycles_now():
     return int(get_sim_time("ps")) // PERIOD_PS
 
@@ -418,7 +423,10 @@ class TopTb:
         self.windows = windows
         self.log = dut._log
 
-        dut.rst_ni.value = 0
+        # Reset falls just after time zero, so that it has an edge even when the simulator's
+        # random initial value of rst_ni is already low.
+        dut.rst_ni.value = 1
+        cocotb.start_soon(_assert_reset_at_start(dut))
         cocotb.start_soon(Clock(dut.clk_i, PERIOD_PS, period_high=PERIOD_PS // 2,
                                 unit="ps").start())
         self.apb = ApbPort(dut, seed)
