@@ -966,6 +966,16 @@ def run(build, test_module, testcase, seed=1):
                    seed=seed, testcase=testcase, plusargs=[f"+build={build}"])
 
 
+def results_of(tb, carrier=None):
+    """Result codes of the popped statuses, of one carrier or all, in pop order."""
+    out = []
+    for _, words in tb.statuses:
+        fields = regs.unpack_status(words)
+        if carrier is None or fields["carrier"] == carrier:
+            out.append(fields["result"])
+    return out
+
+
 # SCENES
 
 THRESHOLD = 1152  # 4.5 times the mean noise metric

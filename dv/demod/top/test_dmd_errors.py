@@ -4,7 +4,7 @@ import pytest
 
 import dmd_lib
 from dmd_lib import (ABORTED, CONFIG_ERROR, DETECTED, LATE, MISSED, OVERRUN, RATE_ERROR_RESULT,
-                     DemodTb, Scene, merge_schedule, regs, scene_settings, tm)
+                     DemodTb, Scene, merge_schedule, regs, scene_settings, tm, results_of)
 
 
 async def start(dut, seed, watchdog=120_000):
@@ -20,15 +20,6 @@ def entry_fields(carrier, start, tag, half_window=8, preamble=0, modulation=0,
             "preamble": preamble, "modulation": modulation, "data_symbols": data_symbols,
             "llr_scale": llr_scale, "tag": tag}
 
-
-def results_of(tb, carrier=None):
-    """Result codes of the popped statuses, of one carrier or all, in pop order."""
-    out = []
-    for _, words in tb.statuses:
-        fields = regs.unpack_status(words)
-        if carrier is None or fields["carrier"] == carrier:
-            out.append(fields["result"])
-    return out
 
 
 async def irq_level(tb):

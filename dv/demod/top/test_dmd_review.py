@@ -4,7 +4,7 @@ import pytest
 
 import dmd_lib
 from dmd_lib import (ABORTED, DETECTED, LATE, OVERRUN, RATE_ERROR_RESULT, DemodTb, Scene,
-                     merge_schedule, noise_floor_run, regs, scene_settings)
+                     merge_schedule, noise_floor_run, regs, scene_settings, results_of)
 
 
 async def start(dut, seed, watchdog):
@@ -13,14 +13,6 @@ async def start(dut, seed, watchdog):
     await tb.reset()
     return tb
 
-
-def results_of(tb, carrier=None):
-    out = []
-    for _, words in tb.statuses:
-        fields = regs.unpack_status(words)
-        if carrier is None or fields["carrier"] == carrier:
-            out.append(fields["result"])
-    return out
 
 
 # D1: superframe starts, windows across them, late entries and the counter's wrap

@@ -6,7 +6,7 @@ from cocotb.triggers import RisingEdge, Timer
 
 import dmd_lib
 from dmd_lib import (DETECTED, OVERRUN, PERIOD_PS, DemodTb, Scene, cycles_now, regs,
-                     scene_settings)
+                     scene_settings, results_of)
 
 SWEEP_SEEDS = {"a": range(1, 13), "b": range(13, 25), "c": range(25, 37)}
 HOLD_RANGE = (3_000, 6_000)  # cycles of output hold, around the shortest that overruns
@@ -18,14 +18,6 @@ async def start(dut, seed, watchdog):
     await tb.reset()
     return tb
 
-
-def results_of(tb, carrier=None):
-    out = []
-    for _, words in tb.statuses:
-        fields = regs.unpack_status(words)
-        if carrier is None or fields["carrier"] == carrier:
-            out.append(fields["result"])
-    return out
 
 
 def random_scene(tb, rng):

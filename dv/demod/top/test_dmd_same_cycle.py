@@ -5,7 +5,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 import dmd_lib
 from dmd_lib import (ABORTED, CONFIG_ERROR, DETECTED, LATE, MISSED, RATE_ERROR_RESULT, DemodTb,
                      ReadyControl, Scene, access_at, cycles_now, model_push, regs,
-                     scene_settings)
+                     scene_settings, results_of)
 from gr_dmd_model import noise_floor_update
 
 SHORT = {"half_window": 2, "preamble": 0, "data_symbols": 32, "esn0_db": 20.0}
@@ -40,14 +40,6 @@ async def write_entry(tb, fields):
     await tb.write(regs.PLAN_DATA, regs.plan_data_word(fields["data_symbols"],
                                                        fields["llr_scale"]))
 
-
-def results_of(tb, carrier=None):
-    out = []
-    for _, words in tb.statuses:
-        fields = regs.unpack_status(words)
-        if carrier is None or fields["carrier"] == carrier:
-            out.append(fields["result"])
-    return out
 
 
 def beat_at(tb, cycle):
