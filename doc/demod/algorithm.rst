@@ -42,8 +42,9 @@ Acquisition
 
 The acquisition engine searches one burst's region at a time. It correlates
 the filtered samples with the burst's preamble at every sample offset of the
-window, combines the segments of 8 symbols noncoherently, takes the highest
-peak and compares it with the carrier's noise floor. For a detected burst it
+window, combines the segments of 8 symbols into a metric that adds the
+products of neighbouring segments to their energies, takes the highest peak
+and compares it with the carrier's noise floor. For a detected burst it
 then estimates the timing fraction, the frequency, the phase and the
 amplitude from the correlations at the peak. Every quantity below is an
 exact integer, and no step overflows the widths given, so the model can use
@@ -72,13 +73,37 @@ For a sample offset t the correlation of segment g (0 .. G - 1) is
    CI_g(t) = sum of tI[p],   CQ_g(t) = sum of tQ[p],   p = 8g .. 8g + 7,
 
 that is, C_g(t) = sum of x[c + t + 2p] conj(a[p]) over the segment. Each rail
-of C_g lies in -32,768 .. 32,768 (17 bits). The metric of offset t is
+of C_g lies in -32,768 .. 32,768 (17 bits), and |C_g| is at most 2^15. The
+energy of offset t and the products of neighbouring segments are
 
-   M(t) = (sum over g = 0 .. G - 1 of (CI_g(t)^2 + CQ_g(t)^2)) >> 2,
+   E(t) = sum over g = 0 .. G - 1 of CI_g(t)^2 + CQ_g(t)^2,
 
-which lies in 0 .. 2^31 and is reported in 32 bits unsigned. The engine
-computes M(t) for t = -2H - 1 .. 2H + 1, every sample offset of the window
-and one beyond each end.
+   ZI(t) = sum over g = 0 .. G - 2 of CI_(g+1)(t) CI_g(t) + CQ_(g+1)(t) CQ_g(t),
+   ZQ(t) = sum over g = 0 .. G - 2 of CQ_(g+1)(t) CI_g(t) - CI_(g+1)(t) CQ_g(t),
+
+that is, Z(t) = sum of C_(g+1)(t) conj(C_g(t)). E lies in 0 .. 2^33 and each
+rail of Z in -7 x 2^30 .. 7 x 2^30 (34 bits). With U and W the larger and the
+smaller of |ZI(t)| and |ZQ(t)|, the magnitude of Z is taken as
+
+   Y(t) = max(U, U - (U >> 3) + (W >> 1)),
+
+which lies between 0.970 |Z(t)| - 1 and 1.008 |Z(t)| + 1. The metric of
+offset t is
+
+   M(t) = (E(t) + 2 Y(t)) >> 3,
+
+which is below 2^32 and is reported in 32 bits unsigned. Its largest value,
+11 x 2^28, comes with every segment at |C_g| = 2^15 in one phase. The engine
+computes E(t) and M(t) for t = -2H - 1 .. 2H + 1, every sample offset of the
+window and one beyond each end.
+
+E + 2 |Z| is the largest value of E + 2 Re(Z e^(-j 2 pi f)) over f, which is
+|sum of C_g e^(-j 2 pi g f)|^2 without the products of segments two or more
+apart. The metric therefore adds neighbouring segments coherently at any
+frequency offset, without a frequency search, where E alone combines them
+noncoherently. Against E alone it lowers the preamble's own sidelobes
+relative to the peak and gives the peak more margin over the noise (see
+Detection).
 
 Peak search
 ~~~~~~~~~~~
@@ -102,23 +127,49 @@ detected, so software must let the floor settle, or write it, before it
 plans bursts on a carrier.
 
 On white noise through the matched filter, the filtered samples one symbol
-apart are uncorrelated, and E[M(t)] is P N / 512 for a settled floor. The
-normalized metric L = 512 M / (P N) then has a mean of 1, and G L follows a
-gamma distribution of shape G. The test is L > R / 256, so R is the
-threshold in units of the mean noise metric, with 8 fraction bits. At one
-offset the false-detection probability is
+apart are uncorrelated, so the segments are independent and E(t) / 4 has a
+mean of P N / 512 for a settled floor. The test is
+512 M0 / (P N) > R / 256, so R is the threshold in units of that mean, with
+8 fraction bits. Z has a magnitude on noise too, and the mean of M on noise
+is about 0.89, 0.85 and 0.78 times P N / 512 at G = 2, 4 and 8. Its
+distribution has no closed form, and a window adds 4H + 1 correlated
+offsets, so the setting comes from simulation of the model.
 
-   exp(-y) x (sum over k = 0 .. G - 1 of y^k / k!),   y = G R / 256.
+For P = 32 and H = 8 we recommend R = 1,152 (4.5 times the mean noise
+energy). With the floor averaged at NOISE_SHIFT 10 ahead of each region, at
+Es/N0 = 1 dB and over the offsets of the requirements, the model gives the
+figures below, measured by
+``python3 dv/demod/model/detection.py --seed S --trials T``:
 
-A window has 4H + 1 offsets, and neighbouring offsets are strongly
-correlated, so the rate for a window lies between one and 4H + 1 times this
-value. For P = 32 and H = 8 we start from R = 1,152 (L > 4.5), which keeps
-both the false and the missed detections near, and below, 1e-3 at
-Es/N0 = 1 dB with an exact floor. The margin is small. An averaged floor
-carries its own noise, about 6 % rms at NOISE_SHIFT = 8 and half that for
-every two steps more, and the threshold moves with it, so we recommend
-NOISE_SHIFT of 10 or more where the detection figures matter. The accuracy
-run of the model decides the setting.
+=================================  ==================  ==================
+figure                             S = 7               S = 2026
+=================================  ==================  ==================
+bursts and noise-only windows (T)  100,000 each        10,000 each
+missed, off-peak counted           5.0e-4              3.0e-4
+below the threshold                41                  3
+detected more than 1 sample off    9                   0
+false detections                   5.2e-4              5.0e-4
+settings meeting both at 1e-3      1,104 .. 1,264      1,104 .. 1,264
+=================================  ==================  ==================
+
+A burst found more than one sample from its true start counts as missed,
+because it would deliver wrong soft values under a good status. The setting
+was chosen on seed 7, and seed 2026 is the sample of the accuracy run. An
+averaged floor carries its own noise, about 6 % rms at NOISE_SHIFT = 8 and
+half that for every two steps more, and the threshold moves with it, so we
+recommend NOISE_SHIFT of 10 or more where the detection figures matter.
+
+With E alone as the metric (M = E >> 2), ``make accuracy-demod`` found 4 of
+10,000 bursts 10 to 30 samples from their start, and missed 1.2e-3 with
+those counted. Away from its start, a burst's own symbols (the shifted
+preamble and the data) reach the correlators as further noise of the
+signal's power, so at Es/N0 = 1 dB the metric there is about 2.3 times that
+of noise alone, and 8-symbol segments combined by energy leave the preamble
+higher sidelobes than one correlation over the whole preamble would. A peak
+lowered by the noise was then overtaken, mostly at an offset after the
+start that reads the data. The segments of the true peak agree in phase and
+those of the sidelobes and the data do not, so the neighbour
+products raise the peak against both.
 
 Timing estimate
 ~~~~~~~~~~~~~~~
@@ -248,18 +299,20 @@ differs by at most freq / 64.
 Amplitude and gain
 ~~~~~~~~~~~~~~~~~~
 
-A noiseless burst of per-axis amplitude A (symbols at (+-A, +-A) in
-filtered-sample LSBs) gives M0 = 64 G A^2 at the exact timing. At the
-integer peak the metric is lower by the timing offset, so the amplitude and
-gain start from
+The amplitude uses the energy at the peak, E0 = E(T) >> 2, and not the
+metric, because the metric's share from Z depends on the frequency offset
+and on the magnitude rule. A noiseless burst of per-axis amplitude A
+(symbols at (+-A, +-A) in filtered-sample LSBs) gives E0 = 64 G A^2 at the
+exact timing. At the integer peak the energy is lower by the timing offset,
+so the amplitude and gain start from
 
-   V = M0 + floor(M0 x |d| / 2^17),
+   V = E0 + floor(E0 x |d| / 2^17),
 
-which scales M0 by 1 + |d| / 2^17, that is by one plus half the offset in
+which scales E0 by 1 + |d| / 2^17, that is by one plus half the offset in
 samples. With the root-raised-cosine filter of roll-off 0.25 this keeps the
 amplitude of a clean burst within about 5 % over every timing and
-frequency offset, where M0 alone reads up to 13 % low. V lies in
-1 .. 2^31 + 2^29 for a detected burst. The amplitude and the gain
+frequency offset, where E0 alone reads up to 13 % low. V lies in
+1 .. 2^31 + 2^29 for a detected burst, because M0 >= 1 needs E(T) >= 4. The amplitude and the gain
 (2^20 / A) then follow through a normalization and two tables. With b the
 bit length of V,
 
@@ -290,7 +343,7 @@ G      RG      SG
 =====  ======  ======
 
 The gain is unsigned with 12 fraction bits, so it saturates for amplitudes
-below 16 LSBs. Noise adds to M0, so at low Es/N0 the amplitude leans high
+below 16 LSBs. Noise adds to E0, so at low Es/N0 the amplitude leans high
 (about 5 % at Es/N0 = 1 dB) and the gain low.
 
 Result

@@ -130,11 +130,12 @@ module                 role
 ``gr_dmd_acq_corr``    line of the last 64 ring words, each sample kept as
                        xI + xQ and xI - xQ, so that every term of C_g is
                        one of them or its negative. Each cycle after a
-                       word enters it gives C_g and M for two offsets
-                       (even and odd lane) in three stages: correlations,
-                       energies, metric.
-``gr_dmd_acq_peak``    running peak, its two neighbours, and the C_g of all
-                       three
+                       word enters it gives C_g, E and M for two offsets
+                       (even and odd lane) in four stages: correlations,
+                       squares and neighbour products, the sums E, ZI and
+                       ZQ, then Y and M.
+``gr_dmd_acq_peak``    running peak of M, its two neighbours, E at the
+                       peak, and the C_g of all three
 ``gr_dmd_acq_est``     interpolation weight and the C'_g (three cycles), two
                        complex multipliers shared by the frequency products
                        and the segment rotations, one CORDIC for both angles
@@ -154,8 +155,15 @@ the peak search takes the even lane first, which keeps the earliest of
 equal peaks. R x N x P is formed in the first three cycles of a search and
 compared with M0 x 2^17 in the cycle after the last metric.
 
+The neighbour products need 4 (G - 1) multipliers a lane beside the 2 G
+squares of the energies, 56 multipliers and 32 squares for both lanes at
+G = 8, all of 17 by 17 bits. The magnitude Y takes absolute values, a
+compare and shifted adds, and shares its stage with the final add of M. E
+of each offset travels with M so that the peak search can keep E(T) >> 2
+for the amplitude.
+
 A search takes P + 2H + 1 reads. A detected burst's result follows
-P + 2H + 38 cycles after the first read (134 at P = 64 and H = 16), and a
+P + 2H + 39 cycles after the first read (135 at P = 64 and H = 16), and a
 missed one 30 cycles earlier. After the result, the engine is ready again
 in the next cycle.
 

@@ -102,9 +102,28 @@ def segment_correlations(filtered, centre, half_window, codes, base=0):
     return c_i, c_q
 
 
+def energies(c_i, c_q):
+    """E(t) = sum over segments of CI^2 + CQ^2."""
+    return (c_i * c_i + c_q * c_q).sum(axis=1)
+
+
+def neighbour_products(c_i, c_q):
+    """(ZI, ZQ) of each offset: the sum of C_(g+1) conj(C_g) over neighbouring segments."""
+    z_i = (c_i[:, 1:] * c_i[:, :-1] + c_q[:, 1:] * c_q[:, :-1]).sum(axis=1)
+    z_q = (c_q[:, 1:] * c_i[:, :-1] - c_i[:, 1:] * c_q[:, :-1]).sum(axis=1)
+    return z_i, z_q
+
+
+def magnitude(z_i, z_q):
+    """Y = max(U, U - (U >> 3) + (W >> 1)), U and W the larger and smaller of |ZI| and |ZQ|."""
+    a, b = np.abs(z_i), np.abs(z_q)
+    u, w = np.maximum(a, b), np.minimum(a, b)
+    return np.maximum(u, u - (u >> 3) + (w >> 1))
+
+
 def metrics(c_i, c_q):
-    """M(t) = (sum over segments of CI^2 + CQ^2) >> 2."""
-    return (c_i * c_i + c_q * c_q).sum(axis=1) >> 2
+    """M(t) = (E(t) + 2 Y(t)) >> 3."""
+    return (energies(c_i, c_q) + 2 * magnitude(*neighbour_products(c_i, c_q))) >> 3
 
 
 # ESTIMATES
@@ -168,9 +187,9 @@ def phase(c_i, c_q, r):
     return ((16 * s - 7 * r + (1 << 11)) >> 12) % (1 << 16)
 
 
-def amplitude_base(m_peak, d):
-    """V = M0 + floor(M0 |d| / 2^17), the peak metric scaled up for the timing offset."""
-    return int(m_peak) + ((int(m_peak) * abs(int(d))) >> 17)
+def amplitude_base(e_peak, d):
+    """V = E0 + floor(E0 |d| / 2^17), E0 = E(T) >> 2 scaled up for the timing offset."""
+    return int(e_peak) + ((int(e_peak) * abs(int(d))) >> 17)
 
 
 def amplitude_gain(v, segments):
@@ -199,20 +218,21 @@ def acquire(filtered, request, settings, noise_floor, base=0, trace=None):
     covering at least c - 2H - 1 .. c + 2H + 2P - 1. request: AcqRequest (centre c = start + 16,
     half_window, preamble, segments). settings: Settings (preamble table, THRESHOLD).
     noise_floor: the carrier's floor N when the request is taken. trace: an optional dict that
-    receives the metrics and correlations, and for a detected burst d, r, the interpolation
-    weight and side, the C'_g (c_i_est, c_q_est) and V.
+    receives the metrics, energies and correlations, and for a detected burst d, r, the
+    interpolation weight and side, the C'_g (c_i_est, c_q_est) and V.
     """
     segments = int(request.segments)
     codes = settings.preamble_symbols[request.preamble][:SEGMENT_LEN * segments]
     h = int(request.half_window)
     c_i, c_q = segment_correlations(filtered, request.centre, h, codes, base)
     m = metrics(c_i, c_q)
+    e = energies(c_i, c_q)
     inner = m[1:-1]
     peak = int(np.argmax(inner)) + 1  # argmax returns the first of equal values
     t_peak = peak - 2 * h - 1
     m0 = int(m[peak])
     if trace is not None:
-        trace.update(metrics=m, c_i=c_i, c_q=c_q, peak_offset=t_peak)
+        trace.update(metrics=m, energies=e, c_i=c_i, c_q=c_q, peak_offset=t_peak)
     detected = detect(m0, settings.threshold, noise_floor, SEGMENT_LEN * segments)
     if not detected:
         return AcqResponse(detected=False, metric=m0, carrier=request.carrier, slot=request.slot)
@@ -227,7 +247,7 @@ def acquire(filtered, request, settings, noise_floor, base=0, trace=None):
     freq, r = frequency(c_i_est, c_q_est)
     phase_est = phase(c_i_est, c_q_est, r)
 
-    v = amplitude_base(m0, d)
+    v = amplitude_base(int(e[peak]) >> 2, d)
     amplitude, gain = amplitude_gain(v, segments)
     if trace is not None:
         trace.update(d=d, r=r, weight=weight, side=side, c_i_est=c_i_est, c_q_est=c_q_est,

@@ -1,3 +1,4 @@
+import itertools
 import math
 
 import numpy as np
@@ -7,10 +8,10 @@ from gr_dmd_model import (AcqRequest, channel_samples, example_settings, matched
                           mf_gain, random_burst)
 from gr_dmd_model.acq import (COS_TABLE, CORDIC_TABLE, RSQRT_TABLE, SEGMENT_AMPLITUDE,
                               SEGMENT_GAIN, SIN_TABLE, SQRT_TABLE, acquire, amplitude_base,
-                              amplitude_gain, frequency, interpolated_correlations,
-                              interpolation_weight, metrics, noise_floor_run,
-                              noise_floor_update, phase, segment_correlations, timing_offset,
-                              vector_angle)
+                              amplitude_gain, energies, frequency, interpolated_correlations,
+                              interpolation_weight, magnitude, metrics, neighbour_products,
+                              noise_floor_run, noise_floor_update, phase, segment_correlations,
+                              timing_offset, vector_angle)
 
 
 def test_tables_follow_their_formulas():
@@ -57,10 +58,15 @@ def test_correlation_against_complex_sum():
             p = np.arange(8 * g, 8 * g + 8)
             value = np.sum(x[150 + t + 2 * p] * np.conj(a[p]))
             assert (c_i[row, g], c_q[row, g]) == (value.real, value.imag)
-        expect = int(sum(abs(np.sum(x[150 + t + 2 * np.arange(8 * g, 8 * g + 8)]
-                                    * np.conj(a[8 * g:8 * g + 8]))) ** 2
-                         for g in range(len(codes) // 8)) + 0.5) >> 2
-        assert metrics(c_i, c_q)[row] == expect
+        segment = [np.sum(x[150 + t + 2 * np.arange(8 * g, 8 * g + 8)]
+                          * np.conj(a[8 * g:8 * g + 8])) for g in range(len(codes) // 8)]
+        energy = int(round(sum(abs(value) ** 2 for value in segment)))
+        product = sum(segment[g + 1] * np.conj(segment[g]) for g in range(len(segment) - 1))
+        larger = int(round(max(abs(product.real), abs(product.imag))))
+        smaller = int(round(min(abs(product.real), abs(product.imag))))
+        approximate = max(larger, larger - larger // 8 + smaller // 2)
+        assert energies(c_i, c_q)[row] == energy
+        assert metrics(c_i, c_q)[row] == (energy + 2 * approximate) // 8
 
 
 def test_saturated_metric_range():
@@ -72,7 +78,88 @@ def test_saturated_metric_range():
     filtered[100:228:2, 0] = 2048 * a_i
     filtered[100:228:2, 1] = 2048 * a_q
     c_i, c_q = segment_correlations(filtered, 100, 0, codes)
-    assert c_i[1].max() == 32768 and metrics(c_i, c_q)[1] == 2 ** 31
+    assert c_i[1].max() == 32768 and energies(c_i, c_q)[1] == 2 ** 33
+    # E = 8 x 2^30 and |Z| = 7 x 2^30 in one phase give the largest metric, below 2^32
+    assert metrics(c_i, c_q)[1] == 22 * 2 ** 27
+
+
+def test_metric_bound_at_the_rails():
+    rng = np.random.default_rng(21)
+    for _ in range(200):
+        rails = rng.integers(0, 2, (8, 2)) * 2 - 1
+        turn = rng.integers(0, 4)
+        c = 32768 * (rails[:, 0] + 1j * rails[:, 1]) / np.sqrt(2) * 1j ** turn
+        c_i = np.rint(c.real)[None, :].astype(np.int64)
+        c_q = np.rint(c.imag)[None, :].astype(np.int64)
+        assert 0 <= metrics(c_i, c_q)[0] < 2 ** 32
+    largest = np.full((1, 8), 32768, dtype=np.int64)
+    assert metrics(largest, 0 * largest)[0] == metrics(0 * largest, largest)[0] == 22 * 2 ** 27
+
+
+def test_magnitude_rule_and_error():
+    assert magnitude(np.array([0]), np.array([0]))[0] == 0
+    # U = 40, W = 30: max(40, 40 - 5 + 15) = 50
+    assert magnitude(np.array([-30]), np.array([40]))[0] == 50
+    # W small: U itself
+    assert magnitude(np.array([800]), np.array([-100]))[0] == 800
+    # both shifts round down: max(15, 15 - 1 + 1)
+    assert magnitude(np.array([15]), np.array([3]))[0] == 15
+    assert magnitude(np.array([9]), np.array([9]))[0] == 9 - 1 + 4
+    rng = np.random.default_rng(22)
+    angle = rng.uniform(0, 2 * np.pi, 20000)
+    size = 2.0 ** rng.uniform(12, 33, 20000)
+    z_i = np.rint(size * np.cos(angle)).astype(np.int64)
+    z_q = np.rint(size * np.sin(angle)).astype(np.int64)
+    ratio = magnitude(z_i, z_q) / np.hypot(z_i, z_q)
+    assert ratio.min() > 0.969 and ratio.max() < 1.0081
+    # the bounds with the floors of small values
+    grid = np.arange(-200, 201)
+    z_i, z_q = (values.ravel() for values in np.meshgrid(grid, grid))
+    y = magnitude(z_i, z_q)
+    size = np.hypot(z_i, z_q)
+    assert np.all(y >= 0.970 * size - 1) and np.all(y <= 1.008 * size + 1)
+
+
+def test_neighbour_products_of_one_segment_pair():
+    c_i = np.array([[3, -5], [0, 7]])
+    c_q = np.array([[4, 2], [1, 0]])
+    z_i, z_q = neighbour_products(c_i, c_q)
+    # (-5 + 2j) conj(3 + 4j) = -7 + 26j and 7 conj(1j) = -7j
+    assert (z_i.tolist(), z_q.tolist()) == ([-7, 0], [26, -7])
+    # a single segment has no neighbour
+    z_i, z_q = neighbour_products(np.array([[9]]), np.array([[9]]))
+    assert (z_i.tolist(), z_q.tolist()) == ([0], [0])
+
+
+def test_small_detected_metric_has_energy():
+    # E <= 3 gives M = 0, so a detected burst has E(T) >> 2 >= 1 for the amplitude
+    for count in range(4):
+        for places in itertools.combinations(range(16), count):
+            for signs in itertools.product((-1, 1), repeat=count):
+                rails = np.zeros(16, dtype=np.int64)
+                rails[list(places)] = signs
+                c_i, c_q = rails[None, :8], rails[None, 8:]
+                assert energies(c_i, c_q)[0] == count and metrics(c_i, c_q)[0] == 0
+    assert metrics(np.array([[1, 1, 1, 1]]), np.array([[0, 0, 0, 0]]))[0] == 1
+
+
+def test_peak_prefers_segments_that_agree():
+    # Two copies of the preamble on the even and the odd samples. The earlier one is stronger
+    # but its third and fourth segments are inverted, so its neighbour products mostly cancel.
+    settings = example_settings(threshold=0)
+    codes = settings.preamble(0)
+    rails = np.stack([1 - 2 * (codes & 1), 1 - 2 * ((codes >> 1) & 1)], axis=1)
+    centre, h = 200, 8
+    filtered = np.zeros((500, 2), dtype=np.int64)
+    flip = np.repeat([1, 1, -1, -1], 8)[:, None]
+    filtered[centre - 6:centre - 6 + 64:2] += 120 * flip * rails
+    filtered[centre + 5:centre + 5 + 64:2] += 100 * rails
+    request = AcqRequest(centre=centre, half_window=h, preamble=0, segments=4)
+    trace = {}
+    result = acquire(filtered, request, settings, noise_floor=1, trace=trace)
+    assert int(np.argmax(trace["energies"][1:-1])) - 2 * h == -6
+    assert trace["peak_offset"] == 5 and result.detected
+    assert result.metric == trace["metrics"][5 + 2 * h + 1]
 
 
 def test_timing_offset_example_and_rounding():
@@ -115,7 +202,8 @@ def test_edge_peak_moves_half_a_sample_out():
     for rail in ("c_i", "c_q"):
         here, there = trace[rail][row], trace[rail][row + 1]
         assert trace[rail + "_est"] == [(int(a) + int(b) + 1) >> 1 for a, b in zip(here, there)]
-    assert trace["v"] == m[row] + (m[row] >> 2)
+    e0 = trace["energies"][row] >> 2
+    assert trace["v"] == e0 + (e0 >> 2)
 
 
 def test_interpolation_weight():
@@ -207,7 +295,7 @@ def test_estimates_use_the_interpolated_correlations():
         freq, r = frequency(c_i, c_q)
         assert (result.freq, result.phase) == (freq, phase(c_i, c_q, r))
         d = timing_offset(m[row - 1], m[row], m[row + 1])
-        v = amplitude_base(m[row], d)
+        v = amplitude_base(trace["energies"][row] >> 2, d)
         assert (result.amplitude, result.gain) == amplitude_gain(v, segments)
         assert result.metric == m[row]
     assert len(found) >= 4
