@@ -201,6 +201,7 @@ module gr_dmd_acq #(
   tau_t                               corr_tau;
   logic                               corr_last;
   logic        [1:0][MetricWidth-1:0] corr_metric;
+  logic        [1:0][MetricWidth-1:0] corr_energy;
   corr_vec_t   [1:0]                  corr_segments;
 
   // A window is complete once P words are in the line. Its even lane is at offset
@@ -228,6 +229,7 @@ module gr_dmd_acq #(
     .out_tau_o   (corr_tau),
     .out_last_o  (corr_last),
     .out_metric_o(corr_metric),
+    .out_energy_o(corr_energy),
     .out_corr_o  (corr_segments)
   );
 
@@ -237,6 +239,7 @@ module gr_dmd_acq #(
   logic      [MetricWidth-1:0] peak_metric;
   logic      [MetricWidth-1:0] peak_left;
   logic      [MetricWidth-1:0] peak_right;
+  logic      [MetricWidth-1:0] peak_energy;
   corr_vec_t                   peak_corr;
   corr_vec_t                   peak_left_corr;
   corr_vec_t                   peak_right_corr;
@@ -253,12 +256,14 @@ module gr_dmd_acq #(
     .in_tau_i     (corr_tau),
     .in_last_i    (corr_last),
     .in_metric_i  (corr_metric),
+    .in_energy_i  (corr_energy),
     .in_corr_i    (corr_segments),
     .done_o       (peak_done),
     .tau_o        (peak_tau),
     .metric_o     (peak_metric),
     .left_o       (peak_left),
     .right_o      (peak_right),
+    .energy_o     (peak_energy),
     .corr_o       (peak_corr),
     .left_corr_o  (peak_left_corr),
     .right_corr_o (peak_right_corr)
@@ -306,6 +311,7 @@ module gr_dmd_acq #(
     .metric_i    (peak_metric),
     .left_i      (peak_left),
     .right_i     (peak_right),
+    .energy_i    (peak_energy),
     .corr_i      (peak_corr),
     .left_corr_i (peak_left_corr),
     .right_corr_i(peak_right_corr),
@@ -405,6 +411,11 @@ module gr_dmd_acq #(
   a_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_o |-> budget_count_q <= 8'(Budget));
+
+  // P + 2H + 39 for a detected burst and 30 fewer for a missed one
+  a_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_o |-> budget_count_q == 8'(words_q) + (rsp_q.detected ? 8'd38 : 8'd8));
 `endif
 
 endmodule

@@ -1,9 +1,9 @@
-// Amplitude and gain of a detected burst from its peak metric, by normalization and tables.
+// Amplitude and gain of a detected burst from its peak energy, by normalization and tables.
 module gr_dmd_acq_amp (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
   input  logic                                 start_i,
-  input  logic [  gr_dmd_pkg::MetricWidth-1:0] metric_i,
+  input  logic [  gr_dmd_pkg::MetricWidth-1:0] energy_i,     // V
   input  logic [gr_dmd_pkg::SegmentsWidth-1:0] segments_i,
   output logic                                 done_o,
   output logic [     gr_dmd_pkg::AmpWidth-1:0] amplitude_o,
@@ -21,7 +21,7 @@ module gr_dmd_acq_amp (
   localparam int unsigned LengthWidth = $clog2(MetricWidth + 1);
   localparam int unsigned AmpProductWidth = SqrWidth + FactorWidth;
   localparam int unsigned GainProductWidth = RsqWidth + FactorWidth;
-  localparam int AmpShift = 27;  // 2^8 sqrt(i) x 2^16 / sqrt(G) x 2^3 for A = sqrt(M / G) / 8
+  localparam int AmpShift = 27;  // 2^8 sqrt(i) x 2^16 / sqrt(G) x 2^3 for A = sqrt(V / G) / 8
   localparam int GainShift = 9;  // 2^18 / sqrt(i) x 2^14 sqrt(G) against 2^23
 
   typedef logic [8:0] index_t;  // 64 .. 256
@@ -95,16 +95,16 @@ module gr_dmd_acq_amp (
 
   // NORMALIZATION
 
-  // Rounded to 9 bits, or shifted up exactly when the metric is short
-  function automatic index_t mantissa(logic [MetricWidth-1:0] metric, logic signed [6:0] exponent);
+  // Rounded to 9 bits, or shifted up exactly when the energy is short
+  function automatic index_t mantissa(logic [MetricWidth-1:0] energy, logic signed [6:0] exponent);
     // The normalized value is at most 256, so its upper bits are zero.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [MetricWidth:0] wide;
     /* verilator lint_on UNUSEDSIGNAL */
     if (exponent > 0) begin
-      wide = ((MetricWidth + 1)'(metric) + ((MetricWidth + 1)'(1) << (exponent - 1))) >> exponent;
+      wide = ((MetricWidth + 1)'(energy) + ((MetricWidth + 1)'(1) << (exponent - 1))) >> exponent;
     end else begin
-      wide = (MetricWidth + 1)'(metric) << (-exponent);
+      wide = (MetricWidth + 1)'(energy) << (-exponent);
     end
     return index_t'(wide);
   endfunction
@@ -116,10 +116,10 @@ module gr_dmd_acq_amp (
   always_comb begin
     length = '0;
     for (int unsigned bit_index = 0; bit_index < MetricWidth; bit_index++) begin
-      if (metric_i[bit_index]) length = LengthWidth'(bit_index + 1);
+      if (energy_i[bit_index]) length = LengthWidth'(bit_index + 1);
     end
     exponent = length[0] ? 7'(length) - 7'sd7 : 7'(length) - 7'sd8;
-    index = mantissa(metric_i, exponent);
+    index = mantissa(energy_i, exponent);
   end
 
   // PIPELINE
@@ -189,8 +189,8 @@ module gr_dmd_acq_amp (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_q[0] |-> index_q >= index_t'(IndexLow) && index_q <= index_t'(IndexHigh));
 
-  a_metric_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> metric_i != '0);
+  a_energy_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> energy_i != '0);
 `endif
 
 endmodule

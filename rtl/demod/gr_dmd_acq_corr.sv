@@ -16,24 +16,35 @@ module gr_dmd_acq_corr #(
   // coefficients by line position, newest word at position 0
   input logic [gr_dmd_pkg::PreambleMax-1:0][1:0] coef_i,
   input logic [gr_dmd_pkg::SegmentsWidth-1:0] segments_i,
-  // metrics and segment correlations of offsets tau (even lane) and tau + 1 (odd lane)
+  // metrics, energies E / 4 and segment correlations of offsets tau (even lane) and tau + 1
+  // (odd lane)
   output logic out_valid_o,
   output logic signed [TauWidth-1:0] out_tau_o,
   output logic out_last_o,
   output logic [Lanes-1:0][gr_dmd_pkg::MetricWidth-1:0] out_metric_o,
+  output logic [Lanes-1:0][gr_dmd_pkg::MetricWidth-1:0] out_energy_o,
   output logic signed [Lanes-1:0][gr_dmd_pkg::SegmentsMax-1:0][1:0][CorrWidth-1:0] out_corr_o
 );
 
   import gr_dmd_pkg::*;
 
   localparam int unsigned Segments = SegmentsMax;
-  localparam int unsigned TermWidth = SampleWidth + 2;
-  localparam int unsigned EnergyWidth = 2 * CorrWidth - 3;  // at most 2^30
-  localparam int unsigned SumWidth = EnergyWidth + 3;
+  localparam int unsigned Neighbours = Segments - 1;
+  localparam int unsigned Stages = 4;
+  localparam int unsigned SquareWidth = 2 * CorrWidth - 3;  // at most 2^30
+  localparam int unsigned ProductWidth = 2 * CorrWidth - 2;  // within +-2^30
+  localparam int unsigned EnergyWidth = SquareWidth + 3;  // at most 2^33
+  localparam int unsigned NeighbourWidth = ProductWidth + 2;  // within +-7 x 2^30
+  localparam int unsigned MagnitudeWidth = NeighbourWidth - 1;
+  localparam int unsigned TotalWidth = MetricWidth + 4;  // E + 2Y, below 2^35
 
   typedef logic signed [CorrWidth-1:0] corr_t;
-  typedef logic signed [TermWidth-1:0] term_t;
+  typedef logic [SquareWidth-1:0] square_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic [EnergyWidth-1:0] energy_t;
+  typedef logic signed [NeighbourWidth-1:0] neighbour_t;
+  typedef logic [MagnitudeWidth-1:0] magnitude_t;
+  typedef logic [TotalWidth-1:0] total_t;
   typedef corr_t [Lanes-1:0][Segments-1:0][1:0] corr_set_t;  // lane, segment, rail (0 I, 1 Q)
   typedef logic signed [SampleWidth:0] pair_t;
 
@@ -145,18 +156,70 @@ module gr_dmd_acq_corr #(
 
   // PIPELINE
 
-  logic        [      2:0]                  valid_q;
-  logic signed [      2:0][   TauWidth-1:0] tau_q;
-  logic        [      2:0]                  last_q;
-  corr_set_t   [      2:0]                  corr_q;
-  energy_t     [Lanes-1:0][   Segments-1:0] energy_q;
-  logic        [Lanes-1:0][MetricWidth-1:0] metric_q;
+  logic        [Stages-1:0]                       valid_q;
+  logic signed [Stages-1:0][   TauWidth-1:0]      tau_q;
+  logic        [Stages-1:0]                       last_q;
+  corr_set_t   [Stages-1:0]                       corr_q;
+  square_t     [ Lanes-1:0][   Segments-1:0]      square_q;
+  product_t    [ Lanes-1:0][ Neighbours-1:0][1:0] product_q;
+  energy_t     [ Lanes-1:0]                       energy_q;
+  neighbour_t  [ Lanes-1:0][            1:0]      neighbour_q;
+  logic        [ Lanes-1:0][MetricWidth-1:0]      metric_q;
+  logic        [ Lanes-1:0][MetricWidth-1:0]      energy_quarter_q;
+  total_t      [ Lanes-1:0]                       total;
+
+  // MAGNITUDE
+
+  // Y = max(U, U - (U >> 3) + (W >> 1)) takes the second form exactly when (W >> 1) > (U >> 3).
+  // E + 2Y is formed for both orders of |ZI| and |ZQ| beside the three compares, and they only
+  // select, so that no carry chain of the stage waits for another.
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      magnitude_t rail_i;
+      magnitude_t rail_q;
+      magnitude_t eighth_i;
+      magnitude_t eighth_q;
+      magnitude_t half_i;
+      magnitude_t half_q;
+      total_t     plain_i;
+      total_t     plain_q;
+      total_t     boosted_i;
+      total_t     boosted_q;
+      logic       larger_i;
+      logic       boost_i;
+      logic       boost_q;
+      rail_i = magnitude_t'(neighbour_q[lane][0] < 0 ? -neighbour_q[lane][0] :
+                            neighbour_q[lane][0]);
+      rail_q = magnitude_t'(neighbour_q[lane][1] < 0 ? -neighbour_q[lane][1] :
+                            neighbour_q[lane][1]);
+      eighth_i = rail_i >> 3;
+      eighth_q = rail_q >> 3;
+      half_i = rail_i >> 1;
+      half_q = rail_q >> 1;
+
+      plain_i = total_t'(energy_q[lane]) + (total_t'(rail_i) << 1);
+      plain_q = total_t'(energy_q[lane]) + (total_t'(rail_q) << 1);
+      boosted_i = total_t'(energy_q[lane]) + (total_t'(rail_i) << 1) - (total_t'(eighth_i) << 1) +
+          (total_t'(half_q) << 1);
+      boosted_q = total_t'(energy_q[lane]) + (total_t'(rail_q) << 1) - (total_t'(eighth_q) << 1) +
+          (total_t'(half_i) << 1);
+
+      larger_i = rail_i >= rail_q;
+      boost_i = half_q > eighth_i;
+      boost_q = half_i > eighth_q;
+      if (larger_i) begin
+        total[lane] = boost_i ? boosted_i : plain_i;
+      end else begin
+        total[lane] = boost_q ? boosted_q : plain_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[1:0], line_valid_q};
+      valid_q <= {valid_q[Stages-2:0], line_valid_q};
     end
   end
 
@@ -164,37 +227,70 @@ module gr_dmd_acq_corr #(
     tau_q[0]  <= line_tau_q;
     last_q[0] <= line_last_q;
     corr_q[0] <= corr;
-    for (int unsigned stage = 1; stage < 3; stage++) begin
+    for (int unsigned stage = 1; stage < Stages; stage++) begin
       tau_q[stage]  <= tau_q[stage-1];
       last_q[stage] <= last_q[stage-1];
       corr_q[stage] <= corr_q[stage-1];
     end
 
-    // Energies
+    // Squares and neighbour products
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       for (int unsigned segment = 0; segment < Segments; segment++) begin
-        energy_q[lane][segment] <= energy_t'(corr_q[0][lane][segment][0] *
-            corr_q[0][lane][segment][0]) + energy_t'(corr_q[0][lane][segment][1] *
+        square_q[lane][segment] <= square_t'(corr_q[0][lane][segment][0] *
+            corr_q[0][lane][segment][0]) + square_t'(corr_q[0][lane][segment][1] *
             corr_q[0][lane][segment][1]);
       end
+      // Line segment j is preamble segment G - 1 - j, so C_(g+1) conj(C_g) is line segment j
+      // times the conjugate of line segment j + 1.
+      for (int unsigned pair = 0; pair < Neighbours; pair++) begin
+        corr_t later_i;
+        corr_t later_q;
+        corr_t earlier_i;
+        corr_t earlier_q;
+        later_i   = corr_q[0][lane][pair][0];
+        later_q   = corr_q[0][lane][pair][1];
+        earlier_i = corr_q[0][lane][pair+1][0];
+        earlier_q = corr_q[0][lane][pair+1][1];
+        product_q[lane][pair][0] <= product_t'(later_i * earlier_i) +
+            product_t'(later_q * earlier_q);
+        product_q[lane][pair][1] <= product_t'(later_q * earlier_i) -
+            product_t'(later_i * earlier_q);
+      end
+    end
+
+    // Energies and neighbour sums
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      energy_t    energy;
+      neighbour_t sum_i;
+      neighbour_t sum_q;
+      energy = '0;
+      sum_i  = '0;
+      sum_q  = '0;
+      for (int unsigned segment = 0; segment < Segments; segment++) begin
+        energy = energy + energy_t'(square_q[lane][segment]);
+      end
+      for (int unsigned pair = 0; pair < Neighbours; pair++) begin
+        sum_i = sum_i + neighbour_t'(product_q[lane][pair][0]);
+        sum_q = sum_q + neighbour_t'(product_q[lane][pair][1]);
+      end
+      energy_q[lane]       <= energy;
+      neighbour_q[lane][0] <= sum_i;
+      neighbour_q[lane][1] <= sum_q;
     end
 
     // Metrics
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      logic [SumWidth-1:0] total;
-      total = '0;
-      for (int unsigned segment = 0; segment < Segments; segment++) begin
-        total = total + SumWidth'(energy_q[lane][segment]);
-      end
-      metric_q[lane] <= MetricWidth'(total >> 2);
+      metric_q[lane]         <= MetricWidth'(total[lane] >> 3);
+      energy_quarter_q[lane] <= MetricWidth'(energy_q[lane] >> 2);
     end
   end
 
-  assign out_valid_o  = valid_q[2];
-  assign out_tau_o    = tau_q[2];
-  assign out_last_o   = last_q[2];
+  assign out_valid_o  = valid_q[Stages-1];
+  assign out_tau_o    = tau_q[Stages-1];
+  assign out_last_o   = last_q[Stages-1];
   assign out_metric_o = metric_q;
-  assign out_corr_o   = corr_q[2];
+  assign out_energy_o = energy_quarter_q;
+  assign out_corr_o   = corr_q[Stages-1];
 
   // ASSERTIONS
 
@@ -220,6 +316,24 @@ module gr_dmd_acq_corr #(
   a_window_consecutive :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && in_window_i |-> run_q >= 7'({segments_i, 3'b000}) - 7'd1);
+
+  // Every rail of C_g is within 2^15, which bounds E, Z and the metric.
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_range
+    a_energy_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[2] |-> energy_q[lane] <= energy_t'(1) << 33);
+
+    a_neighbour_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[2] |-> neighbour_q[lane][0] <= neighbour_t'(7) <<< 30 &&
+        neighbour_q[lane][0] >= -(neighbour_t'(7) <<< 30) &&
+        neighbour_q[lane][1] <= neighbour_t'(7) <<< 30 &&
+        neighbour_q[lane][1] >= -(neighbour_t'(7) <<< 30));
+
+    a_metric_width :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[2] |-> total[lane] >> 3 < total_t'(1) << MetricWidth);
+  end
 
   if (CorrWidth < 17) begin : g_width_check
     $error("CorrWidth must hold 8 terms of x conj(a)");

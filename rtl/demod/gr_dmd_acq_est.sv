@@ -11,6 +11,7 @@ module gr_dmd_acq_est #(
   input logic [gr_dmd_pkg::MetricWidth-1:0] metric_i,
   input logic [gr_dmd_pkg::MetricWidth-1:0] left_i,
   input logic [gr_dmd_pkg::MetricWidth-1:0] right_i,
+  input logic [gr_dmd_pkg::MetricWidth-1:0] energy_i,  // E0 = E(T) / 4
   // segment correlations in line order, the last preamble segment first, at the peak and at
   // its two neighbours
   input logic signed [gr_dmd_pkg::SegmentsMax-1:0][1:0][CorrWidth-1:0] corr_i,
@@ -450,10 +451,10 @@ module gr_dmd_acq_est #(
 
   // AMPLITUDE AND GAIN
 
-  // The metric at the integer peak is low by the timing offset, so it is scaled by 1 + |d| / 2
+  // The energy at the integer peak is low by the timing offset, so it is scaled by 1 + |d| / 2
   // (d in samples) before the tables. The result stays below 2^32.
   logic                   amp_start_q;
-  logic [MetricWidth-1:0] amp_metric_q;
+  logic [MetricWidth-1:0] amp_energy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,8 +466,8 @@ module gr_dmd_acq_est #(
 
   always_ff @(posedge clk_i) begin
     if (frac_done) begin
-      amp_metric_q <= metric_i + MetricWidth'(
-          ((MetricWidth + FracWidth)'(metric_i) * (MetricWidth + FracWidth)'(offset_magnitude)) >>
+      amp_energy_q <= energy_i + MetricWidth'(
+          ((MetricWidth + FracWidth)'(energy_i) * (MetricWidth + FracWidth)'(offset_magnitude)) >>
           (FracWidth + 1));
     end
   end
@@ -475,7 +476,7 @@ module gr_dmd_acq_est #(
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .start_i    (amp_start_q),
-    .metric_i   (amp_metric_q),
+    .energy_i   (amp_energy_q),
     .segments_i (segments_i),
     .done_o     (amp_done),
     .amplitude_o(amplitude_o),
@@ -504,7 +505,7 @@ module gr_dmd_acq_est #(
 
   a_inputs_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != EstIdle |-> $stable(
-      {segments_i, base_i, metric_i, left_i, right_i, corr_i}
+      {segments_i, base_i, metric_i, left_i, right_i, energy_i, corr_i}
   ));
 `endif
 

@@ -13,6 +13,7 @@ module gr_dmd_acq_peak #(
   input logic signed [TauWidth-1:0] in_tau_i,
   input logic in_last_i,
   input logic [Lanes-1:0][gr_dmd_pkg::MetricWidth-1:0] in_metric_i,
+  input logic [Lanes-1:0][gr_dmd_pkg::MetricWidth-1:0] in_energy_i,  // E / 4
   input logic signed [Lanes-1:0][gr_dmd_pkg::SegmentsMax-1:0][1:0][CorrWidth-1:0] in_corr_i,
   // the peak once the stream has ended
   output logic done_o,
@@ -20,6 +21,7 @@ module gr_dmd_acq_peak #(
   output logic [gr_dmd_pkg::MetricWidth-1:0] metric_o,
   output logic [gr_dmd_pkg::MetricWidth-1:0] left_o,
   output logic [gr_dmd_pkg::MetricWidth-1:0] right_o,
+  output logic [gr_dmd_pkg::MetricWidth-1:0] energy_o,
   output logic signed [gr_dmd_pkg::SegmentsMax-1:0][1:0][CorrWidth-1:0] corr_o,
   output logic signed [gr_dmd_pkg::SegmentsMax-1:0][1:0][CorrWidth-1:0] left_corr_o,
   output logic signed [gr_dmd_pkg::SegmentsMax-1:0][1:0][CorrWidth-1:0] right_corr_o
@@ -41,6 +43,7 @@ module gr_dmd_acq_peak #(
   metric_t   left_q;
   metric_t   right_q;
   metric_t   previous_q;
+  metric_t   energy_q;
   corr_vec_t corr_q;
   corr_vec_t left_corr_q;
   corr_vec_t right_corr_q;
@@ -55,6 +58,7 @@ module gr_dmd_acq_peak #(
   metric_t   left_d;
   metric_t   right_d;
   metric_t   previous_d;
+  metric_t   energy_d;
   corr_vec_t corr_d;
   corr_vec_t left_corr_d;
   corr_vec_t right_corr_d;
@@ -72,6 +76,7 @@ module gr_dmd_acq_peak #(
     left_d          = left_q;
     right_d         = right_q;
     previous_d      = previous_q;
+    energy_d        = energy_q;
     corr_d          = corr_q;
     left_corr_d     = left_corr_q;
     right_corr_d    = right_corr_q;
@@ -90,6 +95,7 @@ module gr_dmd_acq_peak #(
         need_right_d = 1'b1;
         tau_d        = offset;
         metric_d     = in_metric_i[lane];
+        energy_d     = in_energy_i[lane];
         left_d       = previous_d;
         left_corr_d  = previous_corr_d;
         corr_d       = in_corr_i[lane];
@@ -123,6 +129,7 @@ module gr_dmd_acq_peak #(
       left_q          <= left_d;
       right_q         <= right_d;
       previous_q      <= previous_d;
+      energy_q        <= energy_d;
       corr_q          <= corr_d;
       left_corr_q     <= left_corr_d;
       right_corr_q    <= right_corr_d;
@@ -135,6 +142,7 @@ module gr_dmd_acq_peak #(
   assign metric_o = metric_q;
   assign left_o   = left_q;
   assign right_o  = right_q;
+  assign energy_o = energy_q;
   assign corr_o   = corr_q;
   assign left_corr_o = left_corr_q;
   assign right_corr_o = right_corr_q;
@@ -145,6 +153,11 @@ module gr_dmd_acq_peak #(
   // The stream covers both neighbours of every offset of the window.
   a_found_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> found_q && !need_right_q);
+
+  // A metric of one or more needs E >= 4, so the amplitude never starts from zero.
+  a_energy_at_peak :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_q && metric_q != '0 |-> energy_q != '0);
 
   a_no_clear_in_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !in_valid_i);

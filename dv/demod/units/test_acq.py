@@ -25,7 +25,7 @@ CARRIERS = 16
 RING_WORDS = 256
 SAMPLE_BITS = 12
 INDEX_MASK = (1 << 32) - 1
-BUDGET = 136
+BUDGET = 135
 PREAMBLES = 4
 PREAMBLE_MAX = 64
 SEGMENTS = range(2, 9)
@@ -371,7 +371,7 @@ async def saturated(dut):
         bench.apply_settings()
         actual, _ = await bench.load_and_search(request, region, f"saturated {trial}")
         if trial < 8:
-            assert actual["metric"] == 1 << 31, "all-saturated region gives the largest metric"
+            assert actual["metric"] == 11 << 28, "all-saturated region gives the largest metric"
 
 
 @cocotb.test()
