@@ -8,7 +8,7 @@ FLIST ?= rtl/payload.f
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-gateway lint-demod elab elab-gateway elab-demod accuracy-demod test synth synth-timing area pnr pnr-units pnr-report pnr-slack gate accuracy coverage formal mutants format timing-acs
+.PHONY: lint lint-gateway lint-demod elab elab-gateway elab-demod accuracy-demod loss-budget-demod test synth synth-timing area pnr pnr-units pnr-report pnr-slack gate accuracy coverage formal mutants format timing-acs
 
 # The payload build is linted and elaborated at each of these window counts.
 LINT_WINDOWS ?= 1 8
@@ -181,6 +181,13 @@ ACCURACY_DEMOD_ARGS ?=
 accuracy-demod:
 	@test -f dv/demod/model/accuracy.py || { echo "make $@: dv/demod/model/accuracy.py is missing"; exit 1; }
 	python3 dv/demod/model/accuracy.py $(ACCURACY_DEMOD_ARGS)
+
+# Each estimate of the acquisition replaced by its true value, and each tracker loop held, on
+# reduced frame counts (LOSS_BUDGET_DEMOD_ARGS, for example --frames 100 --jobs 2)
+LOSS_BUDGET_DEMOD_ARGS ?=
+loss-budget-demod:
+	@test -f dv/demod/model/loss_budget.py || { echo "make $@: dv/demod/model/loss_budget.py is missing"; exit 1; }
+	python3 dv/demod/model/loss_budget.py $(LOSS_BUDGET_DEMOD_ARGS)
 
 coverage:
 	$(call hook,$(COVERAGE_SCRIPT))

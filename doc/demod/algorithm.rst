@@ -350,16 +350,18 @@ cubic Lagrange interpolator whose weights already carry the burst's gain,
 feeds both points to a Gardner timing error detector and a proportional and
 integral timing loop, derotates the symbol point with a carrier NCO and
 closes a second-order phase loop on it. The phase loop is data-aided on the
-preamble and decision-directed on the data. The gain is the acquisition's
-and stays constant over the burst.
+preamble and decision-directed on the data, where a QPSK reference can be
+softened and an 8PSK phase error limited. The gain is the acquisition's and
+stays constant over the burst.
 
 Every quantity below is an exact integer. We write x[n] = (xI[n], xQ[n]) for
 filtered sample n of the burst's carrier (12 bits a rail, as written to the
 ring), P = 8 G for the preamble length with G the start's segment count, D
 for the data symbol count and k = 0 .. P + D - 1 for the symbol number. The
-shift values KP_T and KI_T are the TIMING_LOOP fields and KP_P and KI_P the
-PHASE_LOOP fields, read at every symbol. As elsewhere, round(x / 2^s) rounds
-halves up, and we extend it to s <= 0 as x 2^(-s), exactly.
+shift values KP_T and KI_T are the TIMING_LOOP fields, and KP_P, KI_P,
+LIMIT and SOFT the PHASE_LOOP fields, all read at every symbol. As
+elsewhere, round(x / 2^s) rounds halves up, and we extend it to s <= 0 as
+x 2^(-s), exactly.
 
 Start
 ~~~~~
@@ -484,11 +486,30 @@ to y, taken as follows, with sg(v) = +1 for v >= 0 and -1 otherwise:
 - 16QAM: each rail separately, aI = sg(yI) x 342 when |yI| >= 228 and
   sg(yI) x 114 otherwise, and the same for aQ.
 
+When SOFT is not zero, a QPSK data symbol uses a soft reference instead of
+the decision, each rail separately,
+
+   aI = max(-256, min(256, round(SOFT x yI / 2))),
+
+and the same for aQ. The reference then follows the symbol where the
+decision is least reliable, so a symbol near a decision boundary adds
+little to the error. SOFT has no effect on the preamble, on 8PSK or on
+16QAM.
+
 The phase error is
 
    e_P = yQ aI - yI aQ,
 
-which lies within 22 bits signed and is positive when y leads a.
+which lies within 22 bits signed and is positive when y leads a. When LIMIT
+is not zero, the error of an 8PSK data symbol is then limited,
+
+   e_P = max(-256 LIMIT, min(256 LIMIT, e_P)),
+
+because a wrong 8PSK decision turns the error by a whole sector and would
+otherwise move the loop further than a correct one. LIMIT has no effect on
+the preamble, on QPSK or on 16QAM. With SOFT and LIMIT at zero, the
+reference and the error are the decision's, as they are for the other
+modulations.
 
 Phase loop
 ~~~~~~~~~~
@@ -529,22 +550,69 @@ zero, and the result field of SymData and SymLast is zero.
 Recommended loop settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-==============  ====  ====
-register        KP    KI
-==============  ====  ====
+==============  ====  ====  =====  ====
+register        KP    KI    LIMIT  SOFT
+==============  ====  ====  =====  ====
 TIMING_LOOP     3     13
-PHASE_LOOP      8     15
-==============  ====  ====
+PHASE_LOOP      8     15    96     4
+==============  ====  ====  =====  ====
 
 These give a timing loop with a proportional gain of about 1/200 of the
 timing error a symbol, and a phase loop that ends at about 0.014 of the
-symbol rate in noise bandwidth. We chose them with the bit-exact model of
+symbol rate in noise bandwidth. SOFT = 4 gives a QPSK reference of twice
+the symbol up to the point's own level, close to the tanh of the optimal
+soft detector at Es/N0 near 3 dB. LIMIT = 96 limits an 8PSK error to about
+0.19 rad at the point's magnitude. We chose them with the bit-exact model of
 the acquisition and the tracker, on 1,024-symbol bursts with a 32-symbol
 preamble and H = 8, frequency offsets uniform over +-2 %, clock offsets
 uniform over +-100 ppm, powers over 24 dB and random timing, at the Es/N0
 where theory gives an uncoded bit error rate of 1e-2. The values around
 them (KP_P 7 to 10, KI_P 14 to 17) perform alike. The accuracy run of the
 model gives the figures.
+
+Loss budget
+~~~~~~~~~~~
+
+We split the tracker's loss against the ideal receiver by replacing, one at
+a time, each start value of the acquisition with the channel's true value,
+and by holding each loop. A true timing sets n_0 and mu_0 from the burst's
+exact centre, a true frequency or phase sets f_0 or phi_0 to the channel's
+value at 24 bits, and a true gain is 2^20 over the exact amplitude. A held
+timing loop keeps its integrator, at zero or, where the timing is true, at
+the clock offset, and applies no proportional term. A held phase loop
+advances phi_k by f_0 and applies no error. The conditions are those of the
+accuracy run, with 100 coded frames a point at Es/N0 = 1.2, 1.6, 2.0, 2.5,
+3.0, 4.0 and 5.0 dB, 40 8PSK bursts a point, seed 2026, and LIMIT and SOFT
+at zero (``make loss-budget-demod LOSS_BUDGET_DEMOD_ARGS="--frames 100
+--set phase_limit=0 phase_soft=0"``). The ideal receiver reached 1 % FER at
+1.51 dB on these frames, so a gap of more than 3.49 dB means that the
+model's FER stayed above 1 % up to 5.0 dB.
+
+==============================  =============  ==========  ==============
+case                            FER at 2.0 dB  gap (dB)    8PSK loss (dB)
+==============================  =============  ==========  ==============
+start values and loops as is    0.74           > 3.49      1.07
+true timing                     0.70           > 3.49      0.33
+true start frequency            0.70           > 3.49      1.07
+true start phase                0.73           > 3.49      1.07
+true gain                       0.79           > 3.49      1.07
+all four true                   0.69           > 3.49      0.32
+timing loop held                0.73           > 3.49      1.14
+phase loop held                 0.97           > 3.49      no crossing
+all true, timing loop held      0.56           > 3.49      0.29
+all true, phase loop held       0.00           0.01        0.18
+all true, both loops held       0.00           0.01        0.14
+==============================  =============  ==========  ==============
+
+The coded loss is the phase loop's. It loses most frames at 2 dB even when
+it starts from the true frequency and phase, because its wide start and its
+decision-directed data stage slip at that Es/N0, while the same start with
+the loop held costs 0.01 dB. A held loop is no remedy either, since the
+start frequency from a 32-symbol preamble is far too coarse to hold over
+848 symbols. The 8PSK loss comes from two bursts whose phase loop slipped
+within the first hundred data symbols. Their start timing was close to the
+true one, and the true timing only changed the loop's path past the slip.
+The acquisition's gain and phase cost nothing measurable.
 
 Ring reads and overrun
 ~~~~~~~~~~~~~~~~~~~~~~

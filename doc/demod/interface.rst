@@ -360,7 +360,9 @@ offset           name         access  content
 0x02C            TIMING_LOOP  RW      4:0 KP shift (reset 3), 12:8 KI shift (reset 13) of the
                                       timing loop
 0x030            PHASE_LOOP   RW      4:0 KP shift (reset 8), 12:8 KI shift (reset 15) of the
-                                      phase loop
+                                      phase loop, 23:16 LIMIT of the 8PSK phase error (reset
+                                      0, none), 26:24 SOFT slope of the QPSK reference
+                                      (reset 0, hard decisions)
 0x040            PLAN_START   RW      start index
 0x044            PLAN_CFG     RW      3:0 carrier, 8:4 half_window, 10:9 preamble,
                                       12:11 modulation, 23:16 tag
@@ -392,7 +394,7 @@ not yet dropped. The reset values of all registers not named above are
 zero. The preamble, filter, threshold and loop registers are read when they
 are used: a preamble at the acquisition and tracking of each burst, the
 filter coefficients at every sample, the threshold and noise floor at each
-acquisition, and the loop shifts at every tracked symbol. Software changes
+acquisition, and the loop fields at every tracked symbol. Software changes
 them only while no burst that uses them is pending.
 
 Interrupt

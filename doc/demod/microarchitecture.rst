@@ -181,6 +181,60 @@ earlier than the cycle of the pick and written back at most 7 cycles after
 it was read, so two picks of one carrier 8 cycles apart need no bypass. A
 visit's symbol reaches the output queue 7 cycles after its pick.
 
+Tracker carrier recovery
+------------------------
+
+The phase loop is the one of the algorithm specification, a second-order
+loop on the derotated symbol with a schedule that is wide over the preamble
+and narrows on the data. On the data it takes two refinements, each set
+by a PHASE_LOOP field that leaves the loop as it was when zero:
+
+- QPSK: a soft reference, the symbol scaled by SOFT / 2 and limited to the
+  point's level on each rail, in place of the hard decision.
+- 8PSK: the phase error limited to 256 LIMIT.
+
+Both sit between the decision and the phase error of the existing visit.
+The soft reference is one small multiply by a 3-bit constant, a rounding
+shift and a clamp a rail, selected against the decision by the modulation.
+The limit is a clamp of e_P before it enters the two shifted terms. Neither
+adds state to a carrier's context, a divide or a cycle to the loop, so the
+phase loop still closes within the 8 cycles between visits.
+
+We compared the candidates in a floating-point model of the phase loop
+(symbol-rate samples with exact timing and gain, the acquisition's segment
+estimator, 400 QPSK bursts of 848 data symbols and 1,500 8PSK bursts of
+1,024) before building the chosen ones bit-exact:
+
+- A fine data-aided frequency estimate over the whole preamble gains
+  nothing, because the acquisition's estimate is already near the bound of
+  a 32-symbol preamble (about 1.7e-3 cycle a symbol at Es/N0 = 2 dB), and the
+  loop's wide start refines it to that bound anyway.
+- A frequency detector on consecutive data symbols (the cross product of
+  decision-corrected symbols) feeding the integrator makes every case worse
+  at low Es/N0. One lag carries far less frequency information than the
+  phase loop's own integrator, and its noise is large.
+- A look-ahead over the first data symbols in the ring does not converge in
+  time. A fourth-power estimate over 448 data symbols was still off by
+  several times 1e-3 cycle a symbol at 2 dB, and a first pass of the loop
+  over 128 data symbols ended with a worse frequency than the acquisition's.
+  Both also hold the burst's start in the ring, which the buffer budget
+  does not allow.
+- Reliability weights help. The soft QPSK reference removes a third to two
+  thirds of the lost bursts from 3 to 6 dB, and the 8PSK error limit about
+  half of them at 12 dB. A limit gains nothing on QPSK, and together with
+  the soft reference it loses more bursts.
+- Gain tracking was not built, because the loss budget of the algorithm
+  specification finds no loss from the acquisition's gain for QPSK and
+  8PSK.
+
+The coded target is out of reach of any of these. With the narrow loop
+that holds at 2 dB (KP 9 to 10, KI 17 to 19), the floating-point model still
+lost 1.5 % of bursts when the start frequency was off by only 1e-4 cycle a
+symbol rms. Reaching that from known symbols alone takes about 200 of them
+by the bound's N^1.5 law, so the figure needs a longer preamble, pilots or
+decoder-aided tracking, each of which changes the burst format or the
+block's ports.
+
 Scheduling and spacing
 ----------------------
 

@@ -54,6 +54,10 @@ def parse_args():
                         default=[RECOMMENDED_LOOPS["timing_kp"], RECOMMENDED_LOOPS["timing_ki"]])
     parser.add_argument("--phase-loop", type=int, nargs=2, metavar=("KP", "KI"),
                         default=[RECOMMENDED_LOOPS["phase_kp"], RECOMMENDED_LOOPS["phase_ki"]])
+    parser.add_argument("--phase-limit", type=int, default=RECOMMENDED_LOOPS["phase_limit"],
+                        help="PHASE_LOOP.LIMIT")
+    parser.add_argument("--phase-soft", type=int, default=RECOMMENDED_LOOPS["phase_soft"],
+                        help="PHASE_LOOP.SOFT")
     parser.add_argument("--noise-shift", type=int, default=10, help="CTRL.NOISE_SHIFT")
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--jobs", type=int, default=3)
@@ -69,6 +73,9 @@ def parse_args():
 
 # Register settings of the run, set from the arguments before the workers are forked
 RUN = dict(RECOMMENDED_LOOPS, threshold=1152, noise_shift=10)
+
+# Figures of the summary, by part
+FIGURES = {}
 
 
 def settings_for(rng, **changes):
@@ -174,22 +181,24 @@ def detection(args):
     bursts = np.concatenate([np.array(r[0]["burst"], dtype=np.int64) for r in results])
     noise = np.concatenate([np.array(r[0]["noise"], dtype=np.int64) for r in results])
     offsets = np.concatenate([np.array(r[1], dtype=np.float64) for r in results])
+    # a burst detected more than one sample from its start counts as missed
     misplaced = np.abs(offsets) > 1.0
     threshold = args.threshold
-    missed = float(np.mean(bursts < threshold))
-    wrong = float(np.mean((bursts < threshold) | misplaced))
+    off_peak = int(np.sum((bursts >= threshold) & misplaced))
+    missed = float(np.mean((bursts < threshold) | misplaced))
     false = float(np.mean(noise >= threshold))
-    # every setting that meets both figures on this sample
     good = [r for r in range(256, 4097, 16)
-            if np.mean(bursts < r) <= DETECT_RATE and np.mean(noise >= r) <= DETECT_RATE]
+            if np.mean((bursts < r) | misplaced) <= DETECT_RATE
+            and np.mean(noise >= r) <= DETECT_RATE]
     lines = [f"Detection: QPSK preamble of 32 symbols, window +-{HALF_WINDOW} symbols, "
              f"Es/N0 = {DETECT_ESN0_DB} dB, {len(bursts)} bursts and {len(noise)} noise-only "
              f"windows, noise floor averaged over {LEAD} samples ahead of each region "
              f"(NOISE_SHIFT {RUN['noise_shift']}) from its settled value",
-             f"  THRESHOLD {threshold}: missed {missed:.2e}, missed or peak off by more than "
-             f"one sample {wrong:.2e}, false {false:.2e} (targets {DETECT_RATE:.0e} each)"]
-    found = bursts >= threshold
-    worst = np.sort(np.abs(offsets[found]))[::-1][:5]
+             f"  THRESHOLD {threshold}: missed {missed:.2e} ({int(np.sum(bursts < threshold))} "
+             f"below the threshold and {off_peak} detected more than one sample from their "
+             f"start, counted as missed), false {false:.2e} (targets {DETECT_RATE:.0e} each)"]
+    found = (bursts >= threshold) & ~misplaced
+    worst = np.sort(np.abs(offsets[bursts >= threshold]))[::-1][:5]
     lines.append(f"  largest timing errors of detected bursts (samples): "
                  f"{', '.join(f'{value:.2f}' for value in worst)}")
     if good:
@@ -197,7 +206,9 @@ def detection(args):
                      f"(steps of 16)")
     else:
         lines.append("  no setting from 256 to 4096 meets both on this sample")
-    passed = wrong <= DETECT_RATE and false <= DETECT_RATE
+    passed = missed <= DETECT_RATE and false <= DETECT_RATE
+    FIGURES.update(missed=f"{missed:.2e} ({off_peak} of them off the peak)",
+                   false=f"{false:.2e}", found=int(found.sum()))
     return lines, passed
 
 
@@ -293,9 +304,11 @@ def ber(args):
         if model_x is None:
             lines.append(f"    FAIL: the model's rate does not cross {BER_TARGET:.0e} in the "
                          f"sweep ({missed} bursts not detected, {lost} lost)")
+            FIGURES[f"loss {NAMES[modulation]}"] = "no crossing"
             passed = False
             continue
         loss = model_x - anchors[modulation]
+        FIGURES[f"loss {NAMES[modulation]}"] = f"{loss:.2f} dB ({lost} bursts lost)"
         verdict = "PASS" if loss <= target else "FAIL"
         passed &= loss <= target
         ideal_text = f"{ideal_x - anchors[modulation]:.2f} dB" if ideal_x is not None else "n/a"
@@ -363,11 +376,14 @@ def fer(args):
         lines.append(f"  1% FER at {ideal_x:.2f} dB (ideal), the model stays above 1% up to "
                      f"{points[-1]:.2f} dB")
         lines.append(f"  FAIL: gap more than {points[-1] - ideal_x:.2f} dB against {FER_GAP_DB} dB")
+        FIGURES["coded gap"] = f"more than {points[-1] - ideal_x:.2f} dB"
         return lines, False
     if model_x is None or ideal_x is None:
         lines.append(f"  FAIL: the sweep does not bracket the {FER_TARGET:.0%} crossing of both")
+        FIGURES["coded gap"] = "not bracketed"
         return lines, False
     gap = model_x - ideal_x
+    FIGURES["coded gap"] = f"{gap:.2f} dB"
     verdict = "PASS" if gap <= FER_GAP_DB else "FAIL"
     lines.append(f"  1% FER at {model_x:.2f} dB (model) and {ideal_x:.2f} dB (ideal)")
     lines.append(f"  {verdict}: gap {gap:.2f} dB against {FER_GAP_DB} dB")
@@ -378,10 +394,12 @@ def main():
     args = parse_args()
     RUN.update(timing_kp=args.timing_loop[0], timing_ki=args.timing_loop[1],
                phase_kp=args.phase_loop[0], phase_ki=args.phase_loop[1],
+               phase_limit=args.phase_limit, phase_soft=args.phase_soft,
                threshold=args.threshold, noise_shift=args.noise_shift)
     wall = time.time()
     lines = [f"Seed {args.seed}{', quick run' if args.quick else ''}, {args.jobs} workers, "
-             f"TIMING_LOOP {tuple(args.timing_loop)}, PHASE_LOOP {tuple(args.phase_loop)}, "
+             f"TIMING_LOOP {tuple(args.timing_loop)}, PHASE_LOOP {tuple(args.phase_loop)} "
+             f"LIMIT {args.phase_limit} SOFT {args.phase_soft}, "
              f"THRESHOLD {args.threshold}, NOISE_SHIFT {args.noise_shift}", ""]
     passed = True
     for part, function in (("detect", detection), ("ber", ber), ("fer", fer)):
@@ -392,6 +410,9 @@ def main():
         lines.extend(part_lines + [""])
         passed &= part_passed
         print("\n".join(part_lines), flush=True)
+    lines.append("Summary")
+    for name in ("coded gap", "loss QPSK", "loss 8PSK", "loss 16QAM", "missed", "false"):
+        lines.append(f"  {name + ':':<12} {FIGURES.get(name, 'not run')}")
     lines.append(f"wall time {time.time() - wall:.0f} s")
     complete = not args.quick and len(args.parts) == 3
     if not passed:

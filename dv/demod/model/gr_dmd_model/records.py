@@ -33,6 +33,8 @@ class Settings:
     timing_ki: int = 13
     phase_kp: int = 8
     phase_ki: int = 15
+    phase_limit: int = 0
+    phase_soft: int = 0
 
     def preamble(self, index):
         """Codes of preamble index, 8 x PRE_LEN of them."""

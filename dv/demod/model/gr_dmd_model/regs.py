@@ -120,7 +120,7 @@ def rw_registers(cfg):
         THRESHOLD: (0xFFFF, 0),
         NOISE_HOLD: (cfg.carrier_mask, 0),
         TIMING_LOOP: (0x1F1F, 0x0D03),  # KP 3, KI 13
-        PHASE_LOOP: (0x1F1F, 0x0F08),  # KP 8, KI 15
+        PHASE_LOOP: (0x07FF1F1F, 0x0F08),  # KP 8, KI 15, LIMIT 0, SOFT 0
         PLAN_START: (0xFFFFFFFF, 0),
         PLAN_CFG: (0x00FF1FFF, 0),
         PLAN_DATA: (0x00FF3FFF, 0),
@@ -323,4 +323,5 @@ class RegisterModel:
         timing = self.values[TIMING_LOOP]
         phase = self.values[PHASE_LOOP]
         return {"timing_kp": timing & 0x1F, "timing_ki": (timing >> 8) & 0x1F,
-                "phase_kp": phase & 0x1F, "phase_ki": (phase >> 8) & 0x1F}
+                "phase_kp": phase & 0x1F, "phase_ki": (phase >> 8) & 0x1F,
+                "phase_limit": (phase >> 16) & 0xFF, "phase_soft": (phase >> 24) & 0x7}

@@ -13,7 +13,8 @@ PHASE_BITS = 24
 WEIGHT_ROWS = 129
 NCO_ENTRIES = 1024
 
-RECOMMENDED_LOOPS = dict(timing_kp=3, timing_ki=13, phase_kp=8, phase_ki=15)
+RECOMMENDED_LOOPS = dict(timing_kp=3, timing_ki=13, phase_kp=8, phase_ki=15, phase_limit=96,
+                         phase_soft=4)
 
 
 def round_pow2(x, s):
@@ -93,6 +94,12 @@ def phase_shifts(k, kp_p, ki_p):
     return min(kp_p, max(6, level + 2)), min(ki_p, max(11, 2 * level + 1))
 
 
+def soft_reference(y, slope):
+    """A QPSK rail's reference on the data with SOFT = slope: round(slope y / 2), limited to
+    +-256."""
+    return max(-256, min(256, (slope * y + 1) >> 1))
+
+
 def decision(y_i, y_q, modulation):
     """The reference point of a data symbol: the nearest point by the specification's rules."""
     s_i = 1 if y_i >= 0 else -1
@@ -106,7 +113,7 @@ def decision(y_i, y_q, modulation):
     raise ValueError(f"modulation {modulation}")
 
 
-def track(filtered, start, settings, base=0, symbols=None, trace=None):
+def track(filtered, start, settings, base=0, symbols=None, trace=None, initial=None, frozen=()):
     """The tracker's symbols of one burst, with every sample available in time.
 
     filtered: the carrier's filtered samples (n, 2), filtered[i] being filtered index
@@ -114,7 +121,9 @@ def track(filtered, start, settings, base=0, symbols=None, trace=None):
     and the entry's preamble, segments, modulation and data_symbols). settings: Settings
     (preamble table, TIMING_LOOP and PHASE_LOOP shifts). symbols: stop after this many
     symbols k (preamble included) instead of P + D. trace: an optional dict that receives
-    per-symbol lists n, mu, carry, phi, freq, e_timing and e_phase.
+    per-symbol lists n, mu, carry, phi, freq, e_timing and e_phase. initial: start states that
+    replace the start's, by name (mu, integrator, phi, freq at their full width, gain), and
+    frozen: loops ("timing", "phase") whose state is held, both for loss studies only.
 
     Returns a TrackResult with the data symbols y (D, 2) and end None.
     """
@@ -128,6 +137,8 @@ def track(filtered, start, settings, base=0, symbols=None, trace=None):
     gain = int(start.gain)
     kp_t, ki_t = int(settings.timing_kp), int(settings.timing_ki)
     kp_p, ki_p = int(settings.phase_kp), int(settings.phase_ki)
+    limit = 256 * int(settings.phase_limit) if modulation == PSK8 else 0
+    slope = int(settings.phase_soft) if modulation == QPSK else 0
 
     n = (int(start.position) - int(base)) & INDEX_MASK
     mu = int(start.fraction) << 8
@@ -136,6 +147,12 @@ def track(filtered, start, settings, base=0, symbols=None, trace=None):
     phi = int(start.phase) << 8
     freq = int(start.freq)
     freq = (freq - (1 << 16) if freq >= 1 << 15 else freq) << 8
+    if initial:
+        mu = initial.get("mu", mu)
+        integrator = initial.get("integrator", integrator)
+        phi = initial.get("phi", phi)
+        freq = initial.get("freq", freq)
+        gain = initial.get("gain", gain)
 
     scaled = {}
     out = []
@@ -169,14 +186,24 @@ def track(filtered, start, settings, base=0, symbols=None, trace=None):
             code = codes[k]
             ref_i, ref_q = 256 * (1 - 2 * (code & 1)), 256 * (1 - 2 * ((code >> 1) & 1))
         else:
-            ref_i, ref_q = decision(y_i, y_q, modulation)
+            if slope:
+                ref_i, ref_q = soft_reference(y_i, slope), soft_reference(y_q, slope)
+            else:
+                ref_i, ref_q = decision(y_i, y_q, modulation)
             out.append((y_i, y_q))
         e_p = y_q * ref_i - y_i * ref_q
 
+        # a wrong 8PSK decision turns the error by a whole sector, so it is limited on the data
+        if limit and k >= preamble_length:
+            e_p = max(-limit, min(limit, e_p))
+
         # timing loop
         e_t = m_i * (p_i - c_i) + m_q * (p_q - c_q) if k >= 1 else 0
-        integrator = _sat(integrator + round_pow2(e_t, ki_t), 16)
-        step = _sat(integrator + round_pow2(e_t, kp_t), 24)
+        if "timing" in frozen:
+            step = integrator
+        else:
+            integrator = _sat(integrator + round_pow2(e_t, ki_t), 16)
+            step = _sat(integrator + round_pow2(e_t, kp_t), 24)
         s = mu + step
         carry = s >> MU_BITS
 
@@ -191,8 +218,11 @@ def track(filtered, start, settings, base=0, symbols=None, trace=None):
 
         # phase loop, wide at the start and narrowing towards the register shifts
         kp_k, ki_k = phase_shifts(k, kp_p, ki_p)
-        freq = _sat(freq + round_pow2(e_p << 8, ki_k), 24)
-        phi = (phi + freq + round_pow2(e_p << 8, kp_k)) % (1 << PHASE_BITS)
+        if "phase" in frozen:
+            phi = (phi + freq) % (1 << PHASE_BITS)
+        else:
+            freq = _sat(freq + round_pow2(e_p << 8, ki_k), 24)
+            phi = (phi + freq + round_pow2(e_p << 8, kp_k)) % (1 << PHASE_BITS)
 
     if trace is not None:
         trace.update(record)

@@ -1,12 +1,15 @@
+import hashlib
 import math
 
 import numpy as np
 import pytest
 
-from gr_dmd_model import (MODULATIONS, PSK8, QPSK, RECOMMENDED_LOOPS, TrackStart,
+from gr_dmd_model import (MODULATIONS, PSK8, QAM16, QPSK, RECOMMENDED_LOOPS, TrackStart,
                           channel_samples, constellation, example_settings, map_bits,
                           matched_filter, mf_gain, random_burst, track, visit_schedule)
-from gr_dmd_model.track import SINE, WEIGHTS, decision, phase_shifts, round_pow2
+from gr_dmd_model import regs
+from gr_dmd_model.track import (SINE, WEIGHTS, decision, phase_shifts, round_pow2,
+                                soft_reference)
 
 
 def lagrange(u):
@@ -163,3 +166,91 @@ def test_track_burst_kinds_and_state():
     assert [(y_i, y_q) for _, y_i, y_q in symbols] == [tuple(row) for row in plain.tolist()]
     assert len(state["n"]) == 66 and state["n"][0] == 60 and state["mu"][0] == 1234 << 8
     assert state["phi"][0] == 40000 << 8 and state["freq"][0] == 100 << 8
+
+
+# PHASE_LOOP LIMIT AND SOFT
+
+def noisy_track(modulation, esn0_db=8.0, data_symbols=400, **loops):
+    """A noisy burst tracked from a slightly wrong start, with its trace."""
+    rng = np.random.default_rng(70 + modulation)
+    settings = example_settings(rng, timing_kp=3, timing_ki=13, phase_kp=8, phase_ki=15,
+                                **loops)
+    burst = random_burst(rng, 100, modulation=modulation, preamble=settings.preamble(0),
+                         data_symbols=data_symbols, power_db=-8.0)
+    filtered = matched_filter(channel_samples(1100, burst, rng, esn0_db=esn0_db),
+                              settings.mf_coef, 6)
+    start = TrackStart(position=116, fraction=int(rng.integers(0, 65536)),
+                       freq=int(rng.integers(-300, 300)) & 0xFFFF,
+                       phase=int(rng.integers(0, 65536)), gain=int(rng.integers(3000, 6000)),
+                       preamble=0, segments=4, modulation=modulation,
+                       data_symbols=data_symbols)
+    trace = {}
+    result = track(filtered, start, settings, trace=trace)
+    return result, trace
+
+
+def test_loop_fields_at_zero_keep_the_loop():
+    """Output and state of three bursts, digested, as the loop gave them before LIMIT and SOFT."""
+    digest = hashlib.sha256()
+    for modulation in MODULATIONS:
+        result, trace = noisy_track(modulation, esn0_db=6.0 + 4 * modulation,
+                                    phase_limit=0, phase_soft=0)
+        digest.update(result.symbols.astype(np.int64).tobytes())
+        for name in sorted(trace):
+            digest.update(np.array(trace[name], dtype=np.int64).tobytes())
+    assert digest.hexdigest() == ("bc8c9ce249b147efdef1d2a3b40baee0"
+                                  "fbe17ad659534efbd89e796f35808c80")
+
+
+def test_soft_reference_rule():
+    assert soft_reference(100, 4) == 200 and soft_reference(-100, 4) == -200
+    assert soft_reference(200, 4) == 256 and soft_reference(-2047, 7) == -256
+    assert soft_reference(1, 1) == 1 and soft_reference(-1, 1) == 0
+    assert soft_reference(-129, 1) == -64 and soft_reference(129, 3) == 194
+    assert soft_reference(0, 5) == 0
+
+
+@pytest.mark.parametrize("slope", [1, 4, 7])
+def test_soft_qpsk_error(slope):
+    result, trace = noisy_track(QPSK, esn0_db=3.0, phase_soft=slope)
+    hard, hard_trace = noisy_track(QPSK, esn0_db=3.0)
+    # the preamble is untouched, the data errors follow the soft rule
+    assert trace["e_phase"][:32] == hard_trace["e_phase"][:32]
+    for k, (y_i, y_q) in enumerate(result.symbols.tolist()):
+        expected = y_q * soft_reference(y_i, slope) - y_i * soft_reference(y_q, slope)
+        assert trace["e_phase"][32 + k] == expected
+    assert not np.array_equal(result.symbols, hard.symbols)
+
+
+def test_limit_of_8psk_error():
+    result, trace = noisy_track(PSK8, esn0_db=10.0, phase_limit=40)
+    for k, (y_i, y_q) in enumerate(result.symbols.tolist()):
+        ref_i, ref_q = decision(y_i, y_q, PSK8)
+        expected = max(-10240, min(10240, y_q * ref_i - y_i * ref_q))
+        assert trace["e_phase"][32 + k] == expected
+    assert max(abs(e) for e in trace["e_phase"][32:]) == 10240
+    _, free = noisy_track(PSK8, esn0_db=10.0)
+    assert trace["e_phase"][:32] == free["e_phase"][:32]
+    assert max(abs(e) for e in free["e_phase"][:32]) > 10240
+
+
+@pytest.mark.parametrize("modulation,loops", [(QPSK, dict(phase_limit=255)),
+                                              (PSK8, dict(phase_soft=7)),
+                                              (QAM16, dict(phase_soft=7, phase_limit=1))])
+def test_fields_of_other_modulations_change_nothing(modulation, loops):
+    result, trace = noisy_track(modulation, esn0_db=9.0, **loops)
+    plain, plain_trace = noisy_track(modulation, esn0_db=9.0)
+    assert np.array_equal(result.symbols, plain.symbols) and trace == plain_trace
+
+
+def test_phase_loop_register_fields():
+    model = regs.RegisterModel(regs.FULL)
+    assert model.read(regs.PHASE_LOOP) == (0x0F08, False)
+    assert model.loop_shifts()["phase_limit"] == 0 and model.loop_shifts()["phase_soft"] == 0
+    model.write(regs.PHASE_LOOP, 0xFFFFFFFF)
+    assert model.read(regs.PHASE_LOOP) == (0x07FF1F1F, False)
+    model.write(regs.PHASE_LOOP, (4 << 24) | (96 << 16) | (15 << 8) | 8)
+    assert model.loop_shifts() == dict(timing_kp=3, timing_ki=13, phase_kp=8, phase_ki=15,
+                                       phase_limit=96, phase_soft=4)
+    assert {k: v for k, v in model.loop_shifts().items() if k.startswith("phase_")} == {
+        k: v for k, v in RECOMMENDED_LOOPS.items() if k.startswith("phase_")}
