@@ -614,6 +614,14 @@ within the first hundred data symbols. Their start timing was close to the
 true one, and the true timing only changed the loop's path past the slip.
 The acquisition's gain and phase cost nothing measurable.
 
+With the recommended LIMIT and SOFT, the accuracy run (``make
+accuracy-demod ACCURACY_DEMOD_ARGS="--jobs 2"``, 1,000 frames a point, seed
+2026) gives a coded FER of 0.473 at 2.0 dB, 0.255 at 3.0 dB and 0.038 at
+5.0 dB, so the gap is still more than 3.48 dB, and 8PSK, QPSK and 16QAM
+losses of 0.33, 0.13 and 0.37 dB. Section Tracker carrier recovery of the
+demodulator microarchitecture explains why the coded figure needs more
+known symbols than a 32-symbol preamble gives.
+
 Ring reads and overrun
 ~~~~~~~~~~~~~~~~~~~~~~
 
