@@ -618,7 +618,12 @@ With the recommended LIMIT and SOFT, the accuracy run (``make
 accuracy-demod ACCURACY_DEMOD_ARGS="--jobs 2"``, 1,000 frames a point, seed
 2026) gives a coded FER of 0.473 at 2.0 dB, 0.255 at 3.0 dB and 0.038 at
 5.0 dB, so the gap is still more than 3.48 dB, and 8PSK, QPSK and 16QAM
-losses of 0.33, 0.13 and 0.37 dB. Section Tracker carrier recovery of the
+losses of 0.33, 0.13 and 0.37 dB. On the same frames at 2.0, 3.0 and
+5.0 dB (``make accuracy-demod ACCURACY_DEMOD_ARGS="--parts fer --frames
+1000 --esn0 2.0 3.0 5.0 --jobs 2"``, once as it stands and once with
+``--phase-soft 0 --phase-limit 0``), the two fields take the FER from
+0.638, 0.348 and 0.066 to 0.526, 0.261 and 0.044. Section Tracker carrier
+recovery of the
 demodulator microarchitecture explains why the coded figure needs more
 known symbols than a 32-symbol preamble gives.
 
