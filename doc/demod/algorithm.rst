@@ -623,9 +623,8 @@ losses of 0.33, 0.13 and 0.37 dB. On the same frames at 2.0, 3.0 and
 1000 --esn0 2.0 3.0 5.0 --jobs 2"``, once as it stands and once with
 ``--phase-soft 0 --phase-limit 0``), the two fields take the FER from
 0.638, 0.348 and 0.066 to 0.526, 0.261 and 0.044. Section Tracker carrier
-recovery of the
-demodulator microarchitecture explains why the coded figure needs more
-known symbols than a 32-symbol preamble gives.
+recovery of the demodulator microarchitecture explains why the coded
+figure needs more known symbols than a 32-symbol preamble gives.
 
 Ring reads and overrun
 ~~~~~~~~~~~~~~~~~~~~~~
