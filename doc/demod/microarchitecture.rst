@@ -197,8 +197,9 @@ Both sit between the decision and the phase error of the existing visit.
 The soft reference is one small multiply by a 3-bit constant, a rounding
 shift and a clamp a rail, selected against the decision by the modulation.
 The limit is a clamp of e_P before it enters the two shifted terms. Neither
-adds state to a carrier's context, a divide or a cycle to the loop, so the
-phase loop still closes within the 8 cycles between visits.
+adds state to a carrier's context or a divide. Each adds a few levels of
+logic to the error path, which must fit the visit's existing stages so
+that the phase loop still closes within the 8 cycles between visits.
 
 We compared the candidates in a floating-point model of the phase loop
 (symbol-rate samples with exact timing and gain, the acquisition's segment
