@@ -290,6 +290,8 @@ package gr_dmd_pkg;
     logic [LoopShiftWidth-1:0] timing_ki;
     logic [LoopShiftWidth-1:0] phase_kp;
     logic [LoopShiftWidth-1:0] phase_ki;
+    logic [7:0] phase_limit;  // 8PSK phase error limit, steps of 256
+    logic [2:0] phase_soft;  // QPSK reference slope, halves
   } settings_t;
 
   // CONSTANT FUNCTIONS

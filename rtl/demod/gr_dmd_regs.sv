@@ -102,6 +102,8 @@ module gr_dmd_regs #(
   localparam logic [LoopShiftWidth-1:0] TimingKiReset = 5'd13;
   localparam logic [LoopShiftWidth-1:0] PhaseKpReset = 5'd8;
   localparam logic [LoopShiftWidth-1:0] PhaseKiReset = 5'd15;
+  localparam int unsigned PhaseLimitWidth = 8;
+  localparam int unsigned PhaseSoftWidth = 3;
 
   typedef logic [ApbDataWidth-1:0] word_t;
 
@@ -183,6 +185,8 @@ module gr_dmd_regs #(
   logic [LoopShiftWidth-1:0] timing_ki_q;
   logic [LoopShiftWidth-1:0] phase_kp_q;
   logic [LoopShiftWidth-1:0] phase_ki_q;
+  logic [PhaseLimitWidth-1:0] phase_limit_q;
+  logic [PhaseSoftWidth-1:0] phase_soft_q;
   logic noise_write;
   logic [MaxCarriers-1:0] noise_write_bit;
 
@@ -200,6 +204,8 @@ module gr_dmd_regs #(
       timing_ki_q      <= TimingKiReset;
       phase_kp_q       <= PhaseKpReset;
       phase_ki_q       <= PhaseKiReset;
+      phase_limit_q    <= '0;
+      phase_soft_q     <= '0;
     end else begin
       if (write_to(RegCtrl)) begin
         mf_shift_q    <= pwdata_i[MfShiftWidth-1:0];
@@ -219,6 +225,8 @@ module gr_dmd_regs #(
       if (write_to(RegPhaseLoop)) begin
         phase_kp_q <= pwdata_i[LoopShiftWidth-1:0];
         phase_ki_q <= pwdata_i[8+:LoopShiftWidth];
+        phase_limit_q <= pwdata_i[16+:PhaseLimitWidth];
+        phase_soft_q <= pwdata_i[24+:PhaseSoftWidth];
       end
     end
   end
@@ -419,6 +427,8 @@ module gr_dmd_regs #(
     settings_o.timing_ki = timing_ki_q;
     settings_o.phase_kp = phase_kp_q;
     settings_o.phase_ki = phase_ki_q;
+    settings_o.phase_limit = phase_limit_q;
+    settings_o.phase_soft = phase_soft_q;
   end
 
   // READ DATA
@@ -469,8 +479,10 @@ module gr_dmd_regs #(
         read_data[8+:LoopShiftWidth]  = timing_ki_q;
       end
       RegPhaseLoop: begin
-        read_data[LoopShiftWidth-1:0] = phase_kp_q;
-        read_data[8+:LoopShiftWidth]  = phase_ki_q;
+        read_data[LoopShiftWidth-1:0]  = phase_kp_q;
+        read_data[8+:LoopShiftWidth]   = phase_ki_q;
+        read_data[16+:PhaseLimitWidth] = phase_limit_q;
+        read_data[24+:PhaseSoftWidth]  = phase_soft_q;
       end
       RegPlanStart:  read_data = plan_start_q;
       RegPlanCfg:    read_data = plan_cfg_q;

@@ -2,7 +2,9 @@
 module gr_dmd_track_carrier #(
   localparam int unsigned PointWidth = 16,
   localparam int unsigned TrigWidth  = 14,
-  localparam int unsigned PhaseBits  = 24
+  localparam int unsigned PhaseBits  = 24,
+  localparam int unsigned LimitWidth = 8,
+  localparam int unsigned SlopeWidth = 3
 ) (
   input  logic                                                     clk_i,
   // first stage: symbol point and NCO
@@ -10,7 +12,9 @@ module gr_dmd_track_carrier #(
   input  logic signed             [                PointWidth-1:0] point_q_i,
   input  logic signed             [                 TrigWidth-1:0] cosine_i,
   input  logic signed             [                 TrigWidth-1:0] sine_i,
-  // third stage: derotated symbol, its reference point and the loop shifts
+  // second stage: slope of the soft QPSK reference
+  input  logic                    [                SlopeWidth-1:0] soft_i,
+  // third stage: derotated symbol, its reference point, the limit and the loop shifts
   input  logic                    [                          13:0] count_i,
   input  logic                    [gr_dmd_pkg::LoopShiftWidth-1:0] kp_i,
   input  logic                    [gr_dmd_pkg::LoopShiftWidth-1:0] ki_i,
@@ -18,6 +22,7 @@ module gr_dmd_track_carrier #(
   input  logic                                                     known_i,
   input  logic                    [                           1:0] known_signs_i,
   input  gr_dmd_pkg::modulation_e                                  modulation_i,
+  input  logic                    [                LimitWidth-1:0] limit_i,
   // fourth stage: loop state
   input  logic                    [                 PhaseBits-1:0] phase_i,
   input  logic signed             [                 PhaseBits-1:0] freq_i,
@@ -35,6 +40,8 @@ module gr_dmd_track_carrier #(
   localparam int unsigned ErrorWidth = RefProductWidth + 1;
   localparam int unsigned ErrorGain = 8;  // the error enters the loop times 2^8
   localparam int unsigned ScaledWidth = ErrorWidth + ErrorGain + 1;
+  localparam int unsigned SlopeProductWidth = SymbolWidth + SlopeWidth + 1;
+  localparam int unsigned LimitShift = 8;  // the limit counts in steps of 256
 
   typedef logic signed [RotProductWidth-1:0] rot_product_t;
   typedef logic signed [RotSumWidth-1:0] rot_sum_t;
@@ -45,6 +52,8 @@ module gr_dmd_track_carrier #(
   typedef logic signed [ScaledWidth-1:0] scaled_t;
   typedef logic signed [PhaseBits-1:0] freq_t;
   typedef logic [SymbolWidth-1:0] magnitude_t;  // unsigned, so that 2,048 fits
+  typedef logic signed [SlopeProductWidth-1:0] slope_product_t;
+  typedef logic [SlopeWidth-1:0] slope_t;
 
   localparam ref_t QpskLevel = ref_t'(256);
   localparam ref_t PskNear = ref_t'(334);
@@ -59,6 +68,14 @@ module gr_dmd_track_carrier #(
       return rail_t'(2 ** (SymbolWidth - 1) - 1);
     if (rounded < -rot_sum_t'(2 ** (SymbolWidth - 1))) return rail_t'(-(2 ** (SymbolWidth - 1)));
     return rail_t'(rounded);
+  endfunction
+
+  function automatic ref_t soft_rail(rail_t value, slope_t slope);
+    slope_product_t product = slope_product_t'(value) * slope_product_t'(slope);
+    slope_product_t half = (product + slope_product_t'(1)) >>> 1;
+    if (half > slope_product_t'(QpskLevel)) return QpskLevel;
+    if (half < -slope_product_t'(QpskLevel)) return -QpskLevel;
+    return ref_t'(half);
   endfunction
 
 
@@ -76,9 +93,27 @@ module gr_dmd_track_carrier #(
     i_sin_q <= point_i_i * sine_i;
   end
 
+  rail_t rail_i;
+  rail_t rail_q;
+
+  assign rail_i = round_rail(rot_sum_t'(i_cos_q) + rot_sum_t'(q_sin_q));
+  assign rail_q = round_rail(rot_sum_t'(q_cos_q) - rot_sum_t'(i_sin_q));
+
   always_ff @(posedge clk_i) begin
-    symbol_o.i <= round_rail(rot_sum_t'(i_cos_q) + rot_sum_t'(q_sin_q));
-    symbol_o.q <= round_rail(rot_sum_t'(q_cos_q) - rot_sum_t'(i_sin_q));
+    symbol_o.i <= rail_i;
+    symbol_o.q <= rail_q;
+  end
+
+  // SOFT QPSK REFERENCE
+
+  // Taken from the rail before its register, which keeps the multiply out of the stage of
+  // the decision and the error products.
+  ref_t soft_i_q;
+  ref_t soft_q_q;
+
+  always_ff @(posedge clk_i) begin
+    soft_i_q <= soft_rail(rail_i, soft_i);
+    soft_q_q <= soft_rail(rail_q, soft_i);
   end
 
   // REFERENCE POINT
@@ -116,8 +151,15 @@ module gr_dmd_track_carrier #(
   end
 
   // A known symbol takes its signs from the preamble, a decision from the symbol.
-  assign ref_i = (known_i ? known_signs_i[0] : symbol_o.i[SymbolWidth-1]) ? -level_i : level_i;
-  assign ref_q = (known_i ? known_signs_i[1] : symbol_o.q[SymbolWidth-1]) ? -level_q : level_q;
+  ref_t decision_i;
+  ref_t decision_q;
+  logic soft_select;
+
+  assign decision_i = (known_i ? known_signs_i[0] : symbol_o.i[SymbolWidth-1]) ? -level_i : level_i;
+  assign decision_q = (known_i ? known_signs_i[1] : symbol_o.q[SymbolWidth-1]) ? -level_q : level_q;
+  assign soft_select = !known_i && modulation_i == ModQpsk && soft_i != '0;
+  assign ref_i = soft_select ? soft_i_q : decision_i;
+  assign ref_q = soft_select ? soft_q_q : decision_q;
 
   // PHASE ERROR
 
@@ -127,6 +169,16 @@ module gr_dmd_track_carrier #(
   always_ff @(posedge clk_i) begin
     q_ref_i_q <= symbol_o.q * ref_i;
     i_ref_q_q <= symbol_o.i * ref_q;
+  end
+
+  // 8PSK ERROR LIMIT
+
+  logic   limit_enable_q;
+  error_t limit_q;
+
+  always_ff @(posedge clk_i) begin
+    limit_enable_q <= !known_i && modulation_i == Mod8psk && limit_i != '0;
+    limit_q <= error_t'(limit_i) <<< LimitShift;
   end
 
   // LOOP SHIFTS
@@ -208,6 +260,10 @@ module gr_dmd_track_carrier #(
   error_t    error;
   rounded_t  rounded_p;
   rounded_t  rounded_i;
+  rounded_t  above_limit;
+  rounded_t  below_limit;
+  logic      limit_high;
+  logic      limit_low;
   scaled_t   integral;
   scaled_t   proportional;
   freq_sum_t freq_sum;
@@ -217,9 +273,29 @@ module gr_dmd_track_carrier #(
   phase_t    phase_high;
   phase_t    phase_low;
 
-  assign error = error_t'(q_ref_i_q) - error_t'(i_ref_q_q);
-  assign rounded_p = rounded_t'(q_ref_i_q) - rounded_t'(i_ref_q_q) + kp_round_q;
-  assign rounded_i = rounded_t'(q_ref_i_q) - rounded_t'(i_ref_q_q) + ki_round_q;
+  // The limit is compared against the products directly, in parallel with the error's own
+  // subtraction, so it adds only a select ahead of the shifts.
+  assign above_limit = rounded_t'(i_ref_q_q) + rounded_t'(limit_q) - rounded_t'(q_ref_i_q);
+  assign below_limit = rounded_t'(q_ref_i_q) + rounded_t'(limit_q) - rounded_t'(i_ref_q_q);
+  assign limit_high  = limit_enable_q && above_limit[RoundedWidth-1];
+  assign limit_low   = limit_enable_q && below_limit[RoundedWidth-1];
+
+  always_comb begin
+    if (limit_high) begin
+      error = limit_q;
+      rounded_p = rounded_t'(limit_q) + kp_round_q;
+      rounded_i = rounded_t'(limit_q) + ki_round_q;
+    end else if (limit_low) begin
+      error = -limit_q;
+      rounded_p = kp_round_q - rounded_t'(limit_q);
+      rounded_i = ki_round_q - rounded_t'(limit_q);
+    end else begin
+      error = error_t'(q_ref_i_q) - error_t'(i_ref_q_q);
+      rounded_p = rounded_t'(q_ref_i_q) - rounded_t'(i_ref_q_q) + kp_round_q;
+      rounded_i = rounded_t'(q_ref_i_q) - rounded_t'(i_ref_q_q) + ki_round_q;
+    end
+  end
+
   assign integral = loop_term(error, rounded_i, ki_q);
   assign proportional = loop_term(error, rounded_p, kp_q);
 
