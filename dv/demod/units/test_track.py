@@ -164,7 +164,8 @@ class TrackBench:
             for k, code in enumerate(symbols):
                 codes |= (int(code) & 3) << (2 * (64 * preamble + k))
         self.drive("preamble_symbols_i", codes)
-        for name in ("timing_kp", "timing_ki", "phase_kp", "phase_ki"):
+        for name in ("timing_kp", "timing_ki", "phase_kp", "phase_ki", "phase_limit",
+                     "phase_soft"):
             self.drive(f"{name}_i", int(getattr(self.settings, name)))
         for name in ("start_valid_i", "abort_valid_i", "wr_valid_i", "sym_ready_i"):
             self.drive(name, 0)
@@ -662,6 +663,40 @@ async def loop_settings(dut):
                     for index in range(min(carriers_of(dut), 4))]
         stats = await bench.run(carriers, ready_chance=0.7)
         assert all(r is None for _, r, _ in stats["ends"]), f"case {number}: a burst ended early"
+
+
+@cocotb.test()
+async def soft_reference_and_limit(dut):
+    """SOFT 4 and LIMIT 96 on noisy QPSK and 8PSK bursts stay bit-exact, and both refine."""
+    rng = np.random.default_rng(21)
+    settings = bench_settings(rng, phase_limit=96, phase_soft=4)
+    bench = await start_bench(dut, settings, 21)
+    limit = 256 * settings.phase_limit
+    carriers = []
+    for index in range(min(carriers_of(dut), 4)):
+        modulation = (QPSK, PSK8)[index % 2]
+        carrier = make_carrier(rng, settings, index, 8 if carriers_of(dut) == 1 else 16,
+                               [(modulation, int(rng.integers(0, 4)), 160),
+                                (PSK8 if modulation == QPSK else QPSK, int(rng.integers(0, 4)),
+                                 160)],
+                               esn0_db=10.0, backlog=(10, 60))
+        carriers.append(carrier)
+    # The noise must take the soft reference below the point's level and the 8PSK error past
+    # the limit, or the new paths would go unchecked.
+    soft_levels = 0
+    limited = 0
+    for carrier in carriers:
+        for plan in carrier.bursts:
+            trace = {}
+            track(carrier.filtered, plan.start, settings, base=carrier.base, trace=trace)
+            errors = trace["e_phase"][8 * plan.start.segments:]
+            if plan.start.modulation == PSK8:
+                limited += sum(abs(int(e)) == limit for e in errors)
+            else:
+                soft_levels += int((np.abs(plan.symbols) < 128).sum())
+    assert soft_levels > 0 and limited > 0, f"soft {soft_levels}, limited {limited}"
+    stats = await bench.run(carriers, ready_chance=0.7)
+    assert all(r is None for _, r, _ in stats["ends"]), "a burst ended early"
 
 
 # PYTEST

@@ -13,6 +13,8 @@ module tb_track
   input  logic [         LoopShiftWidth-1:0] timing_ki_i,
   input  logic [         LoopShiftWidth-1:0] phase_kp_i,
   input  logic [         LoopShiftWidth-1:0] phase_ki_i,
+  input  logic [                        7:0] phase_limit_i,
+  input  logic [                        2:0] phase_soft_i,
   // start
   input  logic                               start_valid_i,
   output logic                               start_ready_o,
@@ -80,6 +82,8 @@ module tb_track
     settings.timing_ki = timing_ki_i;
     settings.phase_kp = phase_kp_i;
     settings.phase_ki = phase_ki_i;
+    settings.phase_limit = phase_limit_i;
+    settings.phase_soft = phase_soft_i;
   end
 
   assign start = '{
