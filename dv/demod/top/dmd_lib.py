@@ -524,7 +524,8 @@ class DemodTb:
             await self.write(regs.PRE_LEN + 4 * index, int(s.preamble_segments[index]))
         await self.write(regs.THRESHOLD, s.threshold & 0xFFFF)
         await self.write(regs.TIMING_LOOP, (s.timing_kp & 0x1F) | ((s.timing_ki & 0x1F) << 8))
-        await self.write(regs.PHASE_LOOP, (s.phase_kp & 0x1F) | ((s.phase_ki & 0x1F) << 8))
+        await self.write(regs.PHASE_LOOP, (s.phase_kp & 0x1F) | ((s.phase_ki & 0x1F) << 8)
+                         | ((s.phase_limit & 0xFF) << 16) | ((s.phase_soft & 0x7) << 24))
         for carrier, value in (noise_floors or {}).items():
             await self.write(regs.NOISE_FLOOR + 4 * carrier, int(value))
         mask = self.cfg.carrier_mask if enable is None else enable
@@ -978,8 +979,9 @@ def results_of(tb, carrier=None):
 
 # SCENES
 
-THRESHOLD = 1152  # 4.5 times the mean noise metric
-LOOPS = {"timing_kp": 3, "timing_ki": 13, "phase_kp": 8, "phase_ki": 15}
+THRESHOLD = 1152  # 4.5 times the mean noise energy
+LOOPS = {"timing_kp": 3, "timing_ki": 13, "phase_kp": 8, "phase_ki": 15, "phase_limit": 96,
+         "phase_soft": 4}
 ESN0_RANGE = (10.0, 20.0)
 
 
