@@ -218,10 +218,13 @@ by a PHASE_LOOP field that leaves the loop as it was when zero:
   point's level on each rail, in place of the hard decision.
 - 8PSK: the phase error limited to 256 LIMIT.
 
-Both sit between the decision and the phase error of the existing visit.
 The soft reference is one small multiply by a 3-bit constant, a rounding
-shift and a clamp a rail, selected against the decision by the modulation.
-The limit is a clamp of e_P before it enters the two shifted terms. Neither
+shift and a clamp a rail. It is formed in the stage that rounds the
+derotated symbol and registered beside it, and the decision stage selects
+it in place of the hard decision. The limit's bounds are registered in the
+decision stage, and the compares against them run beside the subtraction of
+the error products, so the clamp adds one select before the two shifted
+terms. Neither
 adds state to a carrier's context or a divide. Each adds a few levels of
 logic to the error path, which must fit the visit's existing stages so
 that the phase loop still closes within the 8 cycles between visits.
