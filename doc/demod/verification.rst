@@ -199,7 +199,7 @@ condition was taken or not taken. The file names are relative to
      - taken
    * - DC7
      - An entry ends at the head as LATE or CONFIG_ERROR.
-     - gr_dmd_plan.sv
+     - gr_dmd_plan_queue.sv
      - ``result_value <= legal ? ResLate : ResConfigError;``
      - executed
    * - DC8

@@ -10,6 +10,7 @@ rtl/demod/gr_dmd_plan_req.sv
 rtl/demod/gr_dmd_plan_status.sv
 rtl/demod/gr_dmd_plan_track.sv
 rtl/demod/gr_dmd_plan_push.sv
+rtl/demod/gr_dmd_plan_queue.sv
 rtl/demod/gr_dmd_plan.sv
 rtl/demod/gr_dmd_mf.sv
 rtl/demod/gr_dmd_buf.sv
