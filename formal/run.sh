@@ -6,7 +6,7 @@ ROOT=$PWD
 OUT=$ROOT/build/formal
 JOBS=${FORMAL_JOBS:-$(nproc)}
 TASK_LIMIT=${FORMAL_TASK_LIMIT:-900}  # seconds, a task past it counts as failed
-SUITES=(agen ext_mem dma_rd dma_wr dmd_sched dmd_demap)
+SUITES=(${FORMAL_SUITES:-agen ext_mem dma_rd dma_wr dmd_sched dmd_demap dmd_plan})
 
 # Yosys's abc can hang with a long TMPDIR.
 export TMPDIR=/tmp

@@ -95,7 +95,7 @@ beat is taken.
 Formal proofs
 -------------
 
-``make formal`` runs two suites of the demodulator beside the decoder's.
+``make formal`` runs three suites of the demodulator beside the decoder's.
 Each property is an immediate assertion in a harness and the same property
 is a concurrent assertion in the unit, which the tests run in Verilator.
 
@@ -110,19 +110,47 @@ dmd_sched  ``gr_dmd_track_sched`` at 3 carriers with   spacing: unbounded (abc p
            exactly when the rules allow, a ready
            carrier picked within 3 picks of others
 dmd_demap  ``gr_dmd_demap`` at 2 carriers, 4-beat      order: bounded, depth 16 (abc bmc3);
-           FIFO: AXI hold, every beat of a carrier's   cover: depth 14
-           oldest open burst, start of burst on the
-           first beat only, the expected beats and
-           one TLAST a burst, TKEEP and zero lanes,
-           one close a burst in carrier order with
-           its result and count, closes only with
+           FIFO, free symbol values and LLR scales:    cover: depth 14
+           AXI hold, every beat of a carrier's oldest
+           open burst, start of burst on the first
+           beat only, the expected beats and one
+           TLAST a burst, TKEEP and zero lanes, one
+           close a burst in carrier order with its
+           result and count, closes only with
            close_allow
+dmd_plan   ``gr_dmd_plan`` with its status path at 2   order: bounded, depth 22 (abc bmc3);
+           carriers, 2 entries a carrier and a         cover: depth 40
+           4-entry status FIFO: every status finds
+           room, one status a taken entry in the push
+           order of its carrier (orphans included), a
+           start only for the carrier's oldest entry
+           with no burst of the carrier open or owed,
+           the status of a started burst only after
+           its close and with the close's result and
+           count, no symbols in any other status, a
+           TLAST close always queued, close_allow
+           falling only with a TLAST close
 =========  ==========================================  ====================================
 
-The demapper harness fixes the symbol value and the LLR scale, so it checks
-the zero lanes but no soft value, and it assumes the plan's rule that a
-carrier's next burst starts only after the previous close. No proof covers
-the plan's one status a taken entry yet.
+The demapper harness checks the zero lanes with free values but no soft
+value itself, and it assumes the plan's rule that a carrier's next burst
+starts only after the previous close. The plan harness proves that rule
+from the other side.
+
+In the plan harness, a push carries its source's place in the push order as
+its tag, so that a lost, repeated or reordered status shows as a wrong tag.
+Pushes name carrier 0, 1 or 2, and carrier 2 stands for every carrier
+outside the build. Pushes never come in two cycles in a row, as they come
+from APB access phases. The acquisition engine takes a request only while
+idle and answers it with its carrier and slot, with a free detection and
+zero estimates. The tracker and the demapper close each started burst once,
+with close_allow high, and a DETECTED close delivers symbols. Samples,
+ring writes, enables, RATE_ERROR, segment counts, the tracker's ready and
+the status FIFO's pops are free. The order task is bounded. The cover task
+reaches the DETECTED status of a carrier's second entry at step 19, so
+depth 22 holds whole burst lives, but a fault that needs more pushes than
+fit in 22 cycles is outside the proof. Progress (every entry posts its
+status eventually) is not proved.
 
 Mutants
 -------

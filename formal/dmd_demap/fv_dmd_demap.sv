@@ -93,7 +93,7 @@ module fv_dmd_demap
 
   // Valid and payload held until taken, and per carrier a burst's symbols, then SymLast or
   // SymEnd. Modulation and tag are fixed within a burst, and the tag numbers the carrier's
-  // bursts. The symbol value is zero, because no property looks at the soft values.
+  // bursts. The symbol value and the LLR scale are free.
   logic                        accept;
   logic                        waiting_q;
   symbol_t                     held_q;
@@ -107,11 +107,13 @@ module fv_dmd_demap
 
   assign accept = sym_valid_i && sym_ready;
 
-  // The symbol and its scale are tied off, so synthesis removes the soft-value arithmetic.
+  // The cover task ties the symbol and its scale off, which only shortens its search.
   always_comb begin
-    dut_sym           = sym_i;
+    dut_sym = sym_i;
+`ifdef FV_COVER
     dut_sym.symbol    = '0;
     dut_sym.llr_scale = scale_t'(16);
+`endif
   end
   assign in_carrier = sym_i.carrier;
 
