@@ -96,10 +96,18 @@ module gr_dmd_buf #(
   // output registered, so the word is valid two cycles after the request. The register sits
   // after the RAM because the macro's clock-to-output delay leaves no room for the readers'
   // logic in the same cycle.
+  //
+  // The macros do not define a read of the word being written. A reader meets the writer only
+  // when a carrier's samples come faster than the rate limit, so that read is kept off the RAM
+  // and returns the word being written.
   logic         [Readers-1:0] rd_valid;
   ring_rd_req_t [Readers-1:0] rd_req;
+  ring_addr_t   [Readers-1:0] rd_addr;
+  logic         [Readers-1:0] rd_collide;
   ring_word_t   [Readers-1:0] rd_data;
   logic         [Readers-1:0] rd_valid_q;
+  logic         [Readers-1:0] rd_collide_q;
+  ring_word_t   [Readers-1:0] bypass_q;
   ring_word_t   [Readers-1:0] rd_data_q;
 
   assign rd_valid = {trk_rd_valid_i, acq_rd_valid_i};
@@ -107,13 +115,20 @@ module gr_dmd_buf #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= '0;
+      rd_valid_q   <= '0;
+      rd_collide_q <= '0;
     end else begin
-      rd_valid_q <= rd_valid;
+      rd_valid_q   <= rd_valid;
+      rd_collide_q <= rd_collide;
     end
   end
 
   for (genvar reader = 0; reader < Readers; reader++) begin : g_copies
+    assign rd_addr[reader] = ring_address(
+        rd_req[reader].carrier, word_addr_t'(rd_req[reader].addr)
+    );
+    assign rd_collide[reader] = rd_valid[reader] && write && rd_addr[reader] == write_addr;
+
     gr_ram_2p #(
       .DEPTH(Depth),
       .WIDTH(WordWidth)
@@ -124,13 +139,16 @@ module gr_dmd_buf #(
       .waddr_i(write_addr),
       .wdata_i(write_word),
       .wmask_i({WordWidth{1'b1}}),
-      .re_i   (rd_valid[reader]),
-      .raddr_i(ring_address(rd_req[reader].carrier, word_addr_t'(rd_req[reader].addr))),
+      .re_i   (rd_valid[reader] && !rd_collide[reader]),
+      .raddr_i(rd_addr[reader]),
       .rdata_o(rd_data[reader])
     );
 
     always_ff @(posedge clk_i) begin
-      if (rd_valid_q[reader]) rd_data_q[reader] <= rd_data[reader];
+      if (rd_collide[reader]) bypass_q[reader] <= write_word;
+      if (rd_valid_q[reader]) begin
+        rd_data_q[reader] <= rd_collide_q[reader] ? bypass_q[reader] : rd_data[reader];
+      end
     end
   end
 
@@ -167,6 +185,33 @@ module gr_dmd_buf #(
   a_trk_carrier_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       trk_rd_valid_i |-> 32'(trk_rd_i.carrier) < Carriers);
+
+  // Carriers whose filtered samples came closer than the rate limit since reset. The filter's
+  // latency is fixed, so this is the carrier's RATE_ERROR condition.
+  logic [Carriers-1:0] fast_q;
+  logic [Carriers-1:0][$clog2(MfRateGap+1)-1:0] since_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fast_q  <= '0;
+      since_q <= '{default: '1};
+    end else begin
+      for (int unsigned carrier = 0; carrier < Carriers; carrier++) begin
+        if (32'(since_q[carrier]) < MfRateGap) since_q[carrier] <= since_q[carrier] + 1'b1;
+      end
+      if (in_valid_i) begin
+        since_q[in_index] <= '0;
+        if (32'(since_q[in_index]) < MfRateGap - 1) fast_q[in_index] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar reader = 0; reader < Readers; reader++) begin : g_collision_checks
+    a_collision_only_fast :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_collide[reader] |-> fast_q[in_index] || (in_valid_i
+        && 32'(since_q[in_index]) < MfRateGap - 1));
+  end
 
   a_written_follows_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write |=> written_valid_o);
