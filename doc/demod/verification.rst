@@ -133,7 +133,8 @@ dmd_plan   ``gr_dmd_plan`` with its status path at 2   order: bounded, depth 22 
 =========  ==========================================  ====================================
 
 The demapper harness checks the zero lanes with free values but no soft
-value itself, and it assumes the plan's rule that a carrier's next burst
+value itself (its cover task ties the values off, which only shortens the
+search), and it assumes the plan's rule that a carrier's next burst
 starts only after the previous close. The plan harness proves that rule
 from the other side.
 
