@@ -1,7 +1,6 @@
 // Carrier queues of the plan: entry slots from push to status, head checks and region completion.
 module gr_dmd_plan_queue #(
   parameter  gr_dmd_pkg::gr_dmd_cfg_t CFG         = gr_dmd_pkg::GR_DMD_CFG,
-  parameter  type                     acq_rsp_t   = gr_dmd_pkg::acq_rsp_t,
   parameter  type                     close_t     = gr_dmd_pkg::close_t,
   parameter  type                     sample_t    = gr_dmd_pkg::sample_t,
   parameter  type                     written_t   = gr_dmd_pkg::written_t,
