@@ -147,7 +147,8 @@ idle and answers it with its carrier and slot, with a free detection and
 zero estimates. The tracker and the demapper close each started burst once,
 with close_allow high, and a DETECTED close delivers symbols. Samples,
 ring writes, enables, RATE_ERROR, segment counts, the tracker's ready and
-the status FIFO's pops are free. The order task is bounded. The cover task
+the status FIFO's pops are free. The order task is bounded, because abc pdr
+on the same harness did not close within 1,200 s. The cover task
 reaches the DETECTED status of a carrier's second entry at step 19, so
 depth 22 holds whole burst lives, but a fault that needs more pushes than
 fit in 22 cycles is outside the proof. Progress (every entry posts its
