@@ -134,6 +134,14 @@ read and a write of one address in one cycle, so a reader never reads word w
 once the carrier's newest written word is past w + 254. The tracker's
 OVERRUN rule and the plan's LATE check at the acquisition keep to this.
 
+A carrier past the rate limit (RATE_ERROR) can still bring its write to the
+word that a reader is on, because a search that is already running keeps
+reading after the abort, and a tracker visit picked in the cycle that finds
+OVERRUN still reads. Each read port therefore compares its address with the
+write of the same cycle. A colliding read is kept off the macro and returns
+the word being written, and an assertion checks that only a carrier past
+the rate limit collides.
+
 Acquisition engine
 ------------------
 

@@ -85,6 +85,7 @@ DEMOD_TOP = "dv/demod/top/test_dmd_plans.py::test_dmd_plans_small[random_all]"
 DEMOD_UNIT_TESTS = {
     "gr_dmd_regs": DEMOD_TOP,
     "gr_dmd_plan": DEMOD_TOP,
+    "gr_dmd_plan_queue": DEMOD_TOP,
     "gr_dmd_plan_time": DEMOD_TOP,
     "gr_dmd_plan_push": DEMOD_TOP,
     "gr_dmd_plan_req": DEMOD_TOP,
