@@ -87,3 +87,94 @@ test or run that covers the case.
      - The two-sample read of D3 (at most 136 cycles a request).
      - ``dv/demod/top/test_dmd_review.py`` d7_shortest_bursts (no OVERRUN
        or LATE)
+
+Findings after the first build
+------------------------------
+
+The built demodulator was then read and measured against its targets, and
+the findings below were worked the same way. Rows D8 and D9 change the
+algorithm, so they were shown in the floating-point model and then in the
+bit-exact model before the RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D8
+     - At Es/N0 = 1 dB, 4 of 10,000 bursts were reported DETECTED 10 to 30
+       samples from their true start, so their soft values were wrong under
+       a good status. Summing segment energies leaves sidelobes of a median
+       0.25 of the peak, and noise pulled the true peak below them.
+     - high
+     - A burst found more than one sample off its start counts as missed.
+       The metric adds twice the magnitude of the products of neighbouring
+       segments to the energies, so segments that agree in phase win. The
+       result comes at most 136 cycles after the first read.
+     - ``make accuracy-demod`` detection run;
+       ``dv/demod/units/test_acq.py`` against the model;
+       ``dv/demod/model/tests/test_dmd_model_acq.py`` (a stronger copy of
+       the preamble with inverted segments loses)
+   * - D9
+     - The coded frame error rate stayed above 1 % up to 5 dB. The loss
+       budget puts the loss in the decision-directed phase loop, which slips
+       at 2 dB even from the true start values. Two of 240 8PSK bursts lost
+       lock (1.07 dB).
+     - high
+     - A soft QPSK reference and a limit on the 8PSK phase error
+       (PHASE_LOOP SOFT and LIMIT). The 8PSK loss is met. The coded target
+       is not, because a 32-symbol preamble cannot give the frequency that
+       the loop needs (known issue).
+     - ``make accuracy-demod``, ``make loss-budget-demod``;
+       ``dv/demod/units/test_track.py`` soft_reference_and_limit; every
+       top-level test runs with the recommended SOFT and LIMIT
+   * - D10
+     - A carrier past the rate limit moves its ring's write up to one word
+       every two cycles. A search already running when its carrier is
+       aborted, or a tracker visit picked in the cycle that finds OVERRUN,
+       can then read the word being written, which the macros leave
+       undefined. No path was found under legal traffic or across reset.
+     - low
+     - Each read port of the ring compares its address with the write of
+       the same cycle and returns the word being written. An assertion
+       checks that only a carrier past the rate limit collides.
+     - ``dv/demod/top/test_dmd_ring.py`` (reset at random points of random
+       traffic, readers at the write position, output holds around the
+       OVERRUN threshold); ``a_collision_only_fast`` in every test
+   * - D11
+     - The interface gave the order of same-cycle events but no test forced
+       them, and it did not say when a status is posted after its TLAST
+       beat, so the cycle in which a full queue frees its place was open.
+     - medium
+     - The status is posted three cycles after the TLAST beat, and the
+       place is free from the cycle after the post.
+     - ``dv/demod/top/test_dmd_same_cycle.py`` (every same-cycle rule of
+       the interface specification, each coincidence checked at the ports)
+   * - D12
+     - The demapper's reservation of output beats for a last symbol was
+       never tested at a nearly full output FIFO, so a fault in it
+       survived every test.
+     - medium
+     - A demapper testbench drives symbols of several carriers at every
+       FIFO level, with last symbols that push two beats.
+     - ``dv/demod/units/test_demap.py``
+   * - D13
+     - The acquisition's LATE check at the take cannot be reached at the
+       top under legal plans, so it was never run.
+     - low
+     - The plan and the engine run together with a ring model that holds
+       the request back by 478 to 505 samples.
+     - ``dv/demod/units/test_acq.py`` late_at_take
+   * - D14
+     - The two valid flops of the matched filter drove 1,120 and 2,141
+       enables and failed setup before placement by 20.6 ns without a
+       buffer tree.
+     - medium
+     - The filter's data registers load every cycle, the valid travels
+       beside them, and only the output register keeps an enable.
+     - ``make synth-timing`` of the demodulator with no net taken as ideal;
+       the top-level tests

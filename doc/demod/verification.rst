@@ -188,22 +188,19 @@ The demodulator has its own table of 30 one-line faults
 (``dv/demod/mutants/table.csv``), deliberate test bugs drawn once with shuf
 over ``rtl/demod`` by ``dv/mutants/draw.py --block demodulator``, half in
 control logic. ``make mutants`` applies each to a copy and runs its test.
-26 are killed. DM19 is proved equivalent by eqy, and DM24 by eqy at the
-default of 16 carriers only, with the argument for smaller builds in
-``dv/demod/mutants/waivers.csv``. DM17 (a no-op cast, whose eqy proof does
-not finish in the CORDIC's partition) and DM01 (a credit fault in the
-demapper that needs a FIFO level the top cannot force) are waived with
-their reasons in the same file.
+27 are killed, DM01 by the demapper testbench. DM19 is proved equivalent by
+eqy, and DM24 by eqy at the default of 16 carriers only, with the argument
+for smaller builds in ``dv/demod/mutants/waivers.csv``. DM17 (a no-op cast,
+whose eqy proof does not finish in the CORDIC's partition) is waived with
+its reason in the same file.
 
 What is not covered
 -------------------
 
-- The LATE check at the acquisition's take (480 samples behind) cannot be
-  reached at the top under legal rates and plans, because the acquisition
-  queue drains faster. It is exercised only by reasoning and by the plan's
-  assertions.
-- The same-cycle rules of the interface specification are not forced by a
-  directed test at the top.
+- The collision bypass of the ring's read ports is reached only by a
+  carrier past the rate limit, which no test drives while a search or a
+  visit is at the write position, so its branch stays uncovered.
+- The plan proof is bounded (see above), and progress is not proved.
 
 Cover points
 ~~~~~~~~~~~~
