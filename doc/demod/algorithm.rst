@@ -73,7 +73,7 @@ For a sample offset t the correlation of segment g (0 .. G - 1) is
    CI_g(t) = sum of tI[p],   CQ_g(t) = sum of tQ[p],   p = 8g .. 8g + 7,
 
 that is, C_g(t) = sum of x[c + t + 2p] conj(a[p]) over the segment. Each rail
-of C_g lies in -32,768 .. 32,768 (17 bits), and |C_g| is at most 2^15. The
+of C_g lies in -32,768 .. 32,768 (17 bits), and abs(C_g) is at most 2^15. The
 energy of offset t and the products of neighbouring segments are
 
    E(t) = sum over g = 0 .. G - 1 of CI_g(t)^2 + CQ_g(t)^2,
@@ -83,27 +83,27 @@ energy of offset t and the products of neighbouring segments are
 
 that is, Z(t) = sum of C_(g+1)(t) conj(C_g(t)). E lies in 0 .. 2^33 and each
 rail of Z in -7 x 2^30 .. 7 x 2^30 (34 bits). With U and W the larger and the
-smaller of |ZI(t)| and |ZQ(t)|, the magnitude of Z is taken as
+smaller of abs(ZI(t)) and abs(ZQ(t)), the magnitude of Z is taken as
 
    Y(t) = max(U, U - (U >> 3) + (W >> 1)),
 
-which lies between 0.970 |Z(t)| - 1 and 1.008 |Z(t)| + 1. The metric of
+which lies between 0.970 abs(Z(t)) - 1 and 1.008 abs(Z(t)) + 1. The metric of
 offset t is
 
    M(t) = (E(t) + 2 Y(t)) >> 3,
 
 which is below 2^32 and is reported in 32 bits unsigned. Its largest value,
-11 x 2^28, comes with every segment at |C_g| = 2^15 in one phase. The engine
-computes E(t) and M(t) for t = -2H - 1 .. 2H + 1, every sample offset of the
-window and one beyond each end.
+11 x 2^28, comes with every segment at abs(C_g) = 2^15 in one phase. The
+engine computes E(t) and M(t) for t = -2H - 1 .. 2H + 1, every sample offset
+of the window and one beyond each end.
 
-E + 2 |Z| is the largest value of E + 2 Re(Z e^(-j 2 pi f)) over f, which is
-|sum of C_g e^(-j 2 pi g f)|^2 without the products of segments two or more
-apart. The metric therefore adds neighbouring segments coherently at any
-frequency offset, without a frequency search, where E alone combines them
-noncoherently. Against E alone it lowers the preamble's own sidelobes
-relative to the peak and gives the peak more margin over the noise (see
-Detection).
+E + 2 abs(Z) is the largest value of E + 2 Re(Z e^(-j 2 pi f)) over f,
+which is abs(sum of C_g e^(-j 2 pi g f))^2 without the products of segments
+two or more apart. The metric therefore adds neighbouring segments
+coherently at any frequency offset, without a frequency search, where E
+alone combines them noncoherently. Against E alone it lowers the
+preamble's own sidelobes relative to the peak and gives the peak more
+margin over the noise (see Detection).
 
 Peak search
 ~~~~~~~~~~~
@@ -182,9 +182,9 @@ the peak. With
 the offset in 2^-16 sample is d = 0 when n = 0, and otherwise d = q when
 n > 0 and d = -q when n < 0, with
 
-   q = 2^15 when D <= |n|,   q = floor(|n| x 2^15 / D) when D > |n|.
+   q = 2^15 when D <= abs(n),   q = floor(abs(n) x 2^15 / D) when D > abs(n).
 
-Inside the window D is at least |n|. At its edges the neighbour beyond the
+Inside the window D is at least abs(n). At its edges the neighbour beyond the
 window can be higher than the peak, and then q = 2^15 moves the estimate
 half a sample towards it. The result is
 
@@ -203,9 +203,9 @@ towards the higher neighbour by m / 16 of a sample, with side = 1 when
 n > 0 and side = -1 when n < 0, and
 
    m = 0 when n = 0,   m = 8 when n != 0 and D <= 0,
-   m = min(8, floor((16 |n| + D) / (2 D))) otherwise,
+   m = min(8, floor((16 abs(n) + D) / (2 D))) otherwise,
 
-so m is 16 |d| / 2^16 rounded to the nearest integer and limited to 8.
+so m is 16 abs(d) / 2^16 rounded to the nearest integer and limited to 8.
 For each segment and rail,
 
    C'_g = ((16 - m) C_g(T) + m C_g(T + side) + 8) >> 4,
@@ -223,9 +223,10 @@ of this CORDIC:
 1. If X and Y are both zero the angle is zero.
 2. If X < 0, (X, Y) becomes (-X, -Y) and z starts at 2^23. Otherwise z
    starts at 0.
-3. With b the bit length of max(|X|, |Y|), that is 2^(b-1) <= max < 2^b,
-   the vector is brought to 22 bits: x = X >> (b - 22) and y = Y >> (b - 22)
-   when b > 22, and x = X x 2^(22-b), y = Y x 2^(22-b) otherwise.
+3. With b the bit length of max(abs(X), abs(Y)), that is
+   2^(b-1) <= max < 2^b, the vector is brought to 22 bits:
+   x = X >> (b - 22) and y = Y >> (b - 22) when b > 22, and
+   x = X x 2^(22-b), y = Y x 2^(22-b) otherwise.
 4. For i = 0 .. 14, with the x and y of the previous step on the right:
    when y >= 0, x = x + (y >> i), y = y - (x >> i), z = z + A[i];
    when y < 0, x = x - (y >> i), y = y + (x >> i), z = z - A[i].
@@ -306,9 +307,9 @@ and on the magnitude rule. A noiseless burst of per-axis amplitude A
 exact timing. At the integer peak the energy is lower by the timing offset,
 so the amplitude and gain start from
 
-   V = E0 + floor(E0 x |d| / 2^17),
+   V = E0 + floor(E0 x abs(d) / 2^17),
 
-which scales E0 by 1 + |d| / 2^17, that is by one plus half the offset in
+which scales E0 by 1 + abs(d) / 2^17, that is by one plus half the offset in
 samples. With the root-raised-cosine filter of roll-off 0.25 this keeps the
 amplitude of a clean burst within about 5 % over every timing and
 frequency offset, where E0 alone reads up to 13 % low. V lies in
@@ -534,9 +535,9 @@ decision on y, the constellation point of the demapper's modulation nearest
 to y, taken as follows, with sg(v) = +1 for v >= 0 and -1 otherwise:
 
 - QPSK: a = (256 sg(yI), 256 sg(yQ)).
-- 8PSK: a = (334 sg(yI), 139 sg(yQ)) when |yI| >= |yQ|, otherwise
+- 8PSK: a = (334 sg(yI), 139 sg(yQ)) when abs(yI) >= abs(yQ), otherwise
   (139 sg(yI), 334 sg(yQ)).
-- 16QAM: each rail separately, aI = sg(yI) x 342 when |yI| >= 228 and
+- 16QAM: each rail separately, aI = sg(yI) x 342 when abs(yI) >= 228 and
   sg(yI) x 114 otherwise, and the same for aQ.
 
 When SOFT is not zero, a QPSK data symbol uses a soft reference instead of
@@ -733,8 +734,8 @@ the scale of y, are:
 All three have nearly the energy of the QPSK points (131,072, 130,877 and
 129,960). For each bit, the max-log metric is
 
-   D_b = min over points with b = 0 of |y - s|^2
-         - min over points with b = 1 of |y - s|^2,
+   D_b = min over points with b = 0 of abs(y - s)^2
+         - min over points with b = 1 of abs(y - s)^2,
 
 computed exactly (it fits in 26 bits). With the burst's LLR scale a (0 to
 255, in sixteenths) the soft value is

@@ -292,26 +292,25 @@ ends early after B full beats, with m values a symbol.
 Errors and mode changes
 -----------------------
 
-==========================================  ==========================================================
-case                                        outcome
-==========================================  ==========================================================
-push to a full carrier queue                PSLVERR, not taken, CNT_REFUSED, PUSH_REFUSED
-illegal entry                               taken, CONFIG_ERROR at the head, no output
-region started before the entry is head    LATE, no output
-region 480 or more samples behind at        LATE, no output
-acquisition
-no peak above the threshold                 MISSED, no output
-ring overwritten before the tracker read    burst ends early, closing TLAST beat if started, OVERRUN
-two samples of a carrier closer than        RATE_ERROR bit set (sticky). While it is set, every entry
-8 cycles                                    of the carrier that is the head, waits for or is in
-                                            acquisition, waits for tracking or is tracked ends as
-                                            RATE_ERROR, a tracked burst with its closing beat
-carrier disabled                            the same with ABORTED, for every entry of the carrier
-superframe marker                           SF_COUNT latched, SF_FLAGS set, nothing else
-status FIFO full                            the next TLAST beat and the next status wait
-reset                                       every unit cleared, no beat or status survives, TREADY
-                                            and PREADY low until reset ends
-==========================================  ==========================================================
+================================================  ========================================================
+case                                              outcome
+================================================  ========================================================
+push to a full carrier queue                      PSLVERR, not taken, CNT_REFUSED, PUSH_REFUSED
+illegal entry                                     taken, CONFIG_ERROR at the head, no output
+region started before the entry is head           LATE, no output
+region 480 or more samples behind at acquisition  LATE, no output
+no peak above the threshold                       MISSED, no output
+ring overwritten before the tracker read          burst ends early, closing TLAST beat if started, OVERRUN
+two samples of a carrier closer than 8 cycles     RATE_ERROR bit set (sticky). While it is set, every
+                                                  entry of the carrier that is the head, waits for or is
+                                                  in acquisition, waits for tracking or is tracked ends as
+                                                  RATE_ERROR, a tracked burst with its closing beat
+carrier disabled                                  the same with ABORTED, for every entry of the carrier
+superframe marker                                 SF_COUNT latched, SF_FLAGS set, nothing else
+status FIFO full                                  the next TLAST beat and the next status wait
+reset                                             every unit cleared, no beat or status survives, TREADY
+                                                  and PREADY low until reset ends
+================================================  ========================================================
 
 A tracked burst whose last data symbol has already left the tracker when its
 carrier is disabled or its RATE_ERROR bit is set completes normally. When
@@ -342,51 +341,51 @@ return zero without error (a read of STATUS_POP removes nothing). Reserved
 bits read as zero. Per-carrier registers of a carrier not below
 ``carriers`` read as zero and ignore writes.
 
-===============  ===========  ======  =============================================================
-offset           name         access  content
-===============  ===========  ======  =============================================================
-0x000            ID           RO      0x47440100: 31:16 0x4744 ("GD"), 15:8 major 1, 7:0 minor 0
-0x004            BUILD        RO      4:0 carriers, 13:8 counter_width, 18:16 plan_depth,
+==============  ============  ======  =============================================================
+offset          name          access  content
+==============  ============  ======  =============================================================
+0x000           ID            RO      0x47440100: 31:16 0x4744 ("GD"), 15:8 major 1, 7:0 minor 0
+0x004           BUILD         RO      4:0 carriers, 13:8 counter_width, 18:16 plan_depth,
                                       31:24 status_depth
-0x008            CTRL         RW      3:0 MF_SHIFT (reset 6), 11:8 NOISE_SHIFT (reset 8)
-0x00C            CARRIER_EN   RW      bit c enables carrier c (reset 0)
-0x010            IRQ_STATUS   RW1C    0 STATUS_READY (status FIFO not empty, not clearable),
+0x008           CTRL          RW      3:0 MF_SHIFT (reset 6), 11:8 NOISE_SHIFT (reset 8)
+0x00C           CARRIER_EN    RW      bit c enables carrier c (reset 0)
+0x010           IRQ_STATUS    RW1C    0 STATUS_READY (status FIFO not empty, not clearable),
                                       1 PUSH_REFUSED, 2 RATE_ERROR (a RATE_ERROR bit was set),
                                       3 SUPERFRAME (an SF_FLAGS bit was set)
-0x014            IRQ_ENABLE   RW      same bits
-0x018            STATE        RO      6:0 status FIFO level, 13:8 output FIFO level,
+0x014           IRQ_ENABLE    RW      same bits
+0x018           STATE         RO      6:0 status FIFO level, 13:8 output FIFO level,
                                       16 acquisition busy, 31:24 acquisition queue level
-0x01C            RATE_ERROR   RW1C    bit c: carrier c's sticky RATE_ERROR
-0x020            SF_FLAGS     RW1C    bit c: carrier c latched a superframe marker
-0x024            THRESHOLD    RW      15:0 detection threshold (algorithm specification)
-0x028            NOISE_HOLD   RW      bit c: carrier c's noise floor is held, not averaged
-0x02C            TIMING_LOOP  RW      4:0 KP shift (reset 3), 12:8 KI shift (reset 13) of the
+0x01C           RATE_ERROR    RW1C    bit c: carrier c's sticky RATE_ERROR
+0x020           SF_FLAGS      RW1C    bit c: carrier c latched a superframe marker
+0x024           THRESHOLD     RW      15:0 detection threshold (algorithm specification)
+0x028           NOISE_HOLD    RW      bit c: carrier c's noise floor is held, not averaged
+0x02C           TIMING_LOOP   RW      4:0 KP shift (reset 3), 12:8 KI shift (reset 13) of the
                                       timing loop
-0x030            PHASE_LOOP   RW      4:0 KP shift (reset 8), 12:8 KI shift (reset 15) of the
+0x030           PHASE_LOOP    RW      4:0 KP shift (reset 8), 12:8 KI shift (reset 15) of the
                                       phase loop, 23:16 LIMIT of the 8PSK phase error (reset
                                       0, none), 26:24 SOFT slope of the QPSK reference
                                       (reset 0, hard decisions)
-0x040            PLAN_START   RW      start index
-0x044            PLAN_CFG     RW      3:0 carrier, 8:4 half_window, 10:9 preamble,
+0x040           PLAN_START    RW      start index
+0x044           PLAN_CFG      RW      3:0 carrier, 8:4 half_window, 10:9 preamble,
                                       12:11 modulation, 23:16 tag
-0x048            PLAN_DATA    RW      13:0 data_symbols, 23:16 llr_scale
-0x04C            PLAN_PUSH    WO      any write pushes an entry
-0x050            PLAN_LEVEL0  RO      4 bits a carrier, carrier c (0 .. 7) in bits 4c+3:4c
-0x054            PLAN_LEVEL1  RO      carriers 8 .. 15 likewise
-0x060 .. 0x06C   PRE_LEN      RW      3:0 segment count of preamble i at 0x060 + 4i
-0x070 .. 0x07C   STATUS_0..3  RO      head status, zero when the FIFO is empty
-0x080            STATUS_POP   WO      any write removes the head status, PSLVERR when empty
-0x0A0 .. 0x0B8   CNT_<result> RW      statuses posted with result code r at 0x0A0 + 4r,
+0x048           PLAN_DATA     RW      13:0 data_symbols, 23:16 llr_scale
+0x04C           PLAN_PUSH     WO      any write pushes an entry
+0x050           PLAN_LEVEL0   RO      4 bits a carrier, carrier c (0 .. 7) in bits 4c+3:4c
+0x054           PLAN_LEVEL1   RO      carriers 8 .. 15 likewise
+0x060 .. 0x06C  PRE_LEN       RW      3:0 segment count of preamble i at 0x060 + 4i
+0x070 .. 0x07C  STATUS_0..3   RO      head status, zero when the FIFO is empty
+0x080           STATUS_POP    WO      any write removes the head status, PSLVERR when empty
+0x0A0 .. 0x0B8  CNT_<result>  RW      statuses posted with result code r at 0x0A0 + 4r,
                                       a write clears
-0x0BC            CNT_REFUSED  RW      refused pushes, a write clears
-0x100 .. 0x13C   SF_COUNT     RO      carrier c at 0x100 + 4c, last latched marker index
-0x140 .. 0x17C   SAMPLE_COUNT RO      carrier c at 0x140 + 4c, the counter
-0x200 .. 0x23C   NOISE_FLOOR  RW      carrier c at 0x200 + 4c, the noise floor estimate;
+0x0BC           CNT_REFUSED   RW      refused pushes, a write clears
+0x100 .. 0x13C  SF_COUNT      RO      carrier c at 0x100 + 4c, last latched marker index
+0x140 .. 0x17C  SAMPLE_COUNT  RO      carrier c at 0x140 + 4c, the counter
+0x200 .. 0x23C  NOISE_FLOOR   RW      carrier c at 0x200 + 4c, the noise floor estimate;
                                       a write loads it and sets the carrier's NOISE_HOLD bit
-0x300 .. 0x340   MF_COEF      RW      15:0 coefficient c[k] at 0x300 + 4k, k = 0 .. 16, signed
-0x400 .. 0x43C   PRE_SYM      RW      preamble i, word w at 0x400 + 0x10i + 4w: symbol 16w + m
+0x300 .. 0x340  MF_COEF       RW      15:0 coefficient c[k] at 0x300 + 4k, k = 0 .. 16, signed
+0x400 .. 0x43C  PRE_SYM       RW      preamble i, word w at 0x400 + 0x10i + 4w: symbol 16w + m
                                       in bits 2m+1:2m, bit 2m the I sign, bit 2m+1 the Q sign
-===============  ===========  ======  =============================================================
+==============  ============  ======  =============================================================
 
 Counters saturate at all ones. The counter of a result counts statuses as
 they are posted. IRQ_STATUS bits 2 and 3 are set by every event that sets a

@@ -131,11 +131,12 @@ suite      properties                                  bound
 =========  ==========================================  ====================================
 dmd_sched  ``gr_dmd_track_sched`` at 3 carriers with   spacing: unbounded (abc pdr);
            free inputs: no carrier picked or started   cover: depth 24
-           twice within 8 cycles, one carrier a cycle,
-           picks only for a burst with credit and a
-           word reported two cycles earlier, starts
-           exactly when the rules allow, a ready
-           carrier picked within 3 picks of others
+           twice within 8 cycles, one carrier a
+           cycle, picks only for a burst with credit
+           and a word reported two cycles earlier,
+           starts exactly when the rules allow, a
+           ready carrier picked within 3 picks of
+           others
 dmd_demap  ``gr_dmd_demap`` at 2 carriers, 4-beat      order: bounded, depth 16 (abc bmc3);
            FIFO, free symbol values and LLR scales:    cover: depth 14
            AXI hold, every beat of a carrier's oldest
