@@ -45,14 +45,14 @@ s_axis_tready_o          out  1
 s_axis_tdata_i           in   64                   eight soft values, value i in bits 8i+7:8i
 s_axis_tuser_i           in   9                    bits 7:0 tag, bit 8 start of burst
 s_axis_tlast_i           in   1                    last beat of a burst
-m_axis_dec_tvalid_o out  1    decoded bits
-m_axis_dec_tready_i in   1
+m_axis_dec_tvalid_o      out  1                    decoded bits
+m_axis_dec_tready_i      in   1
 m_axis_dec_tdata_o       out  64                   decoded bits, first bit in bit 0
 m_axis_dec_tkeep_o       out  8                    valid bytes
 m_axis_dec_tuser_o       out  8                    job tag
 m_axis_dec_tlast_o       out  1                    last beat of a job
-m_axis_enc_tvalid_o out  1    re-encoded codeword
-m_axis_enc_tready_i in   1
+m_axis_enc_tvalid_o      out  1                    re-encoded codeword
+m_axis_enc_tready_i      in   1
 m_axis_enc_tdata_o       out  64                   codeword bits, first bit in bit 0
 m_axis_enc_tkeep_o       out  8                    valid bytes
 m_axis_enc_tuser_o       out  8                    job tag
