@@ -110,10 +110,10 @@ area:
 # FLOW_TARGET=grt stops the layout after global routing.
 FLOW_TARGET ?= finish
 
-# UNIT_CFG=gateway lays out a unit with the gateway build's configuration, in the flow
-# variant of that name.
+# UNIT_CFG=gateway lays out a unit with the gateway build's configuration, and UNIT_CFG=demod a
+# unit of the demodulator (with FLIST=rtl/demod/demod.f), each in the flow variant of that name.
 UNIT_CFG ?= payload
-PNR_VARIANT = $(if $(filter gateway,$(UNIT_CFG)),gateway,base)
+PNR_VARIANT = $(if $(filter gateway demod,$(UNIT_CFG)),$(UNIT_CFG),base)
 
 # Every layout starts from an empty flow folder, so its figures belong to one commit.
 pnr:
@@ -128,12 +128,16 @@ PNR_UNITS ?= gr_siso_ctrl gr_bnd_store gr_bwd_proc gr_fwd_proc gr_llr gr_ilv_age
 PNR_GATEWAY_UNITS ?= gr_apb_regs gr_job_setup gr_depuncture gr_input_mem gr_iter_ctrl \
   gr_crc_combine gr_dec_mem gr_out_stage gr_dma_desc gr_dma_rd gr_dma_wr gr_dma_status \
   gr_dma_slots gr_dma_rd_port gr_dma_wr_port
+PNR_DEMOD_UNITS ?= gr_dmd_regs gr_dmd_plan gr_dmd_mf gr_dmd_buf gr_dmd_acq gr_dmd_track gr_dmd_demap
 
 # A unit whose layout stops goes on to the next one and fails the report for want of its reports.
 pnr-units:
 	for unit in $(PNR_UNITS); do $(MAKE) pnr TOP=$$unit || true; done
 	for unit in $(PNR_GATEWAY_UNITS); do \
 	  $(MAKE) pnr TOP=$$unit UNIT_CFG=gateway FLIST=rtl/gateway.f || true; \
+	done
+	for unit in $(PNR_DEMOD_UNITS); do \
+	  $(MAKE) pnr TOP=$$unit UNIT_CFG=demod FLIST=rtl/demod/demod.f || true; \
 	done
 	$(MAKE) pnr-report
 
@@ -142,7 +146,7 @@ PNR_STAGE ?= final
 
 pnr-report:
 	python3 syn/pnr_report.py --stage $(PNR_STAGE) $(PNR_UNITS) \
-	  $(addsuffix :gateway,$(PNR_GATEWAY_UNITS))
+	  $(addsuffix :gateway,$(PNR_GATEWAY_UNITS)) $(addsuffix :demod,$(PNR_DEMOD_UNITS))
 
 # Slack by corner of a finished layout (SLACK_STAGE=final) or of the placement after clock tree
 # synthesis (SLACK_STAGE=cts), into reports/.../corner_slack_<stage>.rpt

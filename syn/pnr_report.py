@@ -64,7 +64,7 @@ def read_commit(path):
 
 def unit_figures(flow_root, unit, stage):
     top, _, config = unit.partition(":")
-    variant = "gateway" if config == "gateway" else "base"
+    variant = config if config in ("gateway", "demod") else "base"
     logs = flow_root / top / "logs" / PLATFORM / top / variant
     reports = flow_root / top / "reports" / PLATFORM / top / variant
     figures = {"unit": top, "config": config or "payload"}
@@ -95,7 +95,7 @@ def unit_figures(flow_root, unit, stage):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("units", nargs="+", help="TOP or TOP:gateway")
+    parser.add_argument("units", nargs="+", help="TOP, TOP:gateway or TOP:demod")
     parser.add_argument("--flow-root", type=Path, default=Path("build/flow"))
     parser.add_argument("--stage", choices=("final", "grt"), default="final",
                         help="grt reads the reports after global routing, with no DRC count")
