@@ -155,15 +155,30 @@ pnr-slack:
 	GR_SLACK_STAGE=$(SLACK_STAGE) FLOW_VARIANT=$(PNR_VARIANT) RUN_SCRIPT=$(CURDIR)/syn/flow/stage_slack.tcl \
 	  syn/run_flow.sh run $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
 
-# Gate-level test in Icarus of TOP synthesized through its lint wrapper at GATE_WINDOWS windows
-GATE_TOP = $(patsubst gr_ctc_%,gr_lint_%,$(TOP))
+# Gate-level test in Icarus of TOP synthesized through its lint wrapper, the decoder at
+# GATE_WINDOWS windows and the demodulator (TOP=gr_tdma_demod FLIST=rtl/demod/demod.f) at
+# GATE_CARRIERS carriers with a GATE_COUNTER-bit counter, which must be a build of its testbench
 GATE_WINDOWS ?= 1
+GATE_CARRIERS ?= 2
+GATE_COUNTER ?= 16
+ifeq ($(TOP),gr_tdma_demod)
+GATE_TOP = gr_lint_demod
+GATE_WRAPPER = rtl/demod/lint/gr_lint_demod.sv
+GATE_PARAMS = Carriers $(GATE_CARRIERS) CounterWidth $(GATE_COUNTER)
+GATE_VARIANT = gate_c$(GATE_CARRIERS)_n$(GATE_COUNTER)
+GATE_ARGS = $(GATE_CARRIERS) --counter-width $(GATE_COUNTER)
+else
+GATE_TOP = $(patsubst gr_ctc_%,gr_lint_%,$(TOP))
+GATE_WRAPPER = rtl/lint/$(GATE_TOP).sv
+GATE_PARAMS = Windows $(GATE_WINDOWS)
 GATE_VARIANT = gate_w$(GATE_WINDOWS)
+GATE_ARGS = $(GATE_WINDOWS)
+endif
 
 gate:
-	FLOW_VARIANT=$(GATE_VARIANT) VERILOG_TOP_PARAMS="Windows $(GATE_WINDOWS)" \
-	  syn/run_flow.sh synth $(GATE_TOP) $(FLIST) rtl/lint/$(GATE_TOP).sv
-	python3 dv/gate/run.py $(GATE_TOP) $(GATE_WINDOWS) \
+	FLOW_VARIANT=$(GATE_VARIANT) VERILOG_TOP_PARAMS="$(GATE_PARAMS)" \
+	  syn/run_flow.sh synth $(GATE_TOP) $(FLIST) $(GATE_WRAPPER)
+	python3 dv/gate/run.py $(GATE_TOP) $(GATE_ARGS) \
 	  build/flow/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/$(GATE_VARIANT)/1_2_yosys.v
 
 # Hooks filled in later, each failing until its script exists

@@ -4,17 +4,21 @@ import time
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+import dmd_lib
 import gw_lib
 import tb_lib
 from tb_lib import RATE_HALF_MASK, cycles_now, make_ctx
 
-WINDOWS = int(os.environ["GR_GATE_WINDOWS"])
+# Windows of a decoder netlist, or the testbench build of a demodulator netlist
+WINDOWS = int(os.environ.get("GR_GATE_WINDOWS", "0"))
+DEMOD_BUILD = os.environ.get("GR_GATE_BUILD", "")
 
 # Control outputs that must be known once reset ends
 PAYLOAD_CONTROLS = ("apb_pready", "apb_pslverr", "irq_o", "s_axis_tready", "m_axis_dec_tvalid",
                     "m_axis_enc_tvalid")
 GATEWAY_CONTROLS = ("apb_pready", "apb_pslverr", "irq_o", "axi_awvalid", "axi_wvalid",
                     "axi_bready", "axi_arvalid", "axi_rready")
+DEMOD_CONTROLS = ("apb_pready", "apb_pslverr", "irq_o", "s_axis_tready", "m_axis_tvalid")
 
 # Inputs held at zero from time zero, before the drivers of the testbench take them over
 APB_INPUTS = ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata", "apb_pstrb",
@@ -24,6 +28,8 @@ PAYLOAD_INPUTS = APB_INPUTS + ("s_axis_tvalid", "s_axis_tdata", "s_axis_tuser", 
 GATEWAY_INPUTS = APB_INPUTS + ("axi_awready", "axi_wready", "axi_bvalid", "axi_bid", "axi_bresp",
                                "axi_arready", "axi_rvalid", "axi_rid", "axi_rdata", "axi_rresp",
                                "axi_rlast")
+DEMOD_INPUTS = APB_INPUTS + ("s_axis_tvalid", "s_axis_tdata", "s_axis_tid", "s_axis_tuser",
+                             "m_axis_tready")
 
 JOB = dict(iterations=2, scale=12, log_map=1, crc_mode=1, early_stop=0,
            mask=RATE_HALF_MASK[0], mask_len=RATE_HALF_MASK[1])
@@ -70,10 +76,26 @@ async def check_reset_release(dut, names):
     dut._log.info("known at %d edges after reset: %s", EDGES_CHECKED, ", ".join(names))
 
 
+async def watch_release(dut, names, failures):
+    """Record the unknown names at each of the first edges after reset is released.
+
+    The demodulator's testbench releases reset itself, so this runs beside it.
+    """
+    await RisingEdge(dut.rst_ni)
+    for edge in range(1, EDGES_CHECKED + 1):
+        await RisingEdge(dut.clk_i)
+        left = unknown(dut, names)
+        if left:
+            failures.append(f"{', '.join(left)} unknown at edge {edge} after reset: "
+                            + ", ".join(f"{name}={getattr(dut, name).value}" for name in left))
+    dut._log.info("checked at %d edges after reset: %s", EDGES_CHECKED, ", ".join(names))
+
+
 def record_speed(tb, name, started, first_cycle):
     seconds = time.monotonic() - started
     cycles = cycles_now() - first_cycle
-    tb.record(name, {"windows": WINDOWS, "cycles": cycles, "seconds": round(seconds, 1),
+    size = {"build": DEMOD_BUILD} if DEMOD_BUILD else {"windows": WINDOWS}
+    tb.record(name, {**size, "cycles": cycles, "seconds": round(seconds, 1),
                      "cycles_per_second": round(cycles / seconds, 2)})
 
 
@@ -114,3 +136,53 @@ async def gateway_job(dut):
     assert job.expect.decoded, "the model does not decode the job"
     tb.check(exchange=False)
     record_speed(tb, "gate_gateway", started, first_cycle)
+
+
+# One QPSK burst on carrier 0 at 8 Msample/s, early in the count to keep the run short
+DEMOD_BURST = dict(half_window=4, preamble=0, modulation=0, data_symbols=32, llr_scale=16,
+                   esn0_db=16.0)
+DEMOD_START = 64
+DEMOD_PREAMBLES = (4, 4, 4, 4)
+DEMOD_TAIL = 48  # samples after the burst and its window
+
+
+def demod_scene(tb):
+    """The burst, its plan entry and the settings, with the model told of each."""
+    scene = dmd_lib.Scene(tb, dmd_lib.scene_settings(tb.rng, preamble_segments=DEMOD_PREAMBLES),
+                          {0: 8.0})
+    plan = scene.add(0, DEMOD_START, **DEMOD_BURST)
+    return scene, plan
+
+
+async def demod_run(tb, scene, plan):
+    await scene.setup()
+    scene.build(dmd_lib.cycles_now() + 16, lengths={0: scene.burst_end(plan) + DEMOD_TAIL})
+    await tb.run_plans()
+    board = await tb.finish()
+    entry = next(entry for entry in tb.model.entries if entry.accepted)
+    outcomes = [(outcome.name, outcome.output) for outcome in entry.outcomes]
+    assert outcomes == [("DETECTED", "full")], f"the model predicts {outcomes}"
+    assert board.results() == {"DETECTED": 1}, f"results {board.results()}"
+    expected = len(entry.outcomes[0].beats)
+    assert expected and len(tb.beats) == expected, f"{len(tb.beats)} beats, expected {expected}"
+    assert tb.beats[-1][1].last, "no TLAST on the last beat"
+    return board
+
+
+@cocotb.test()
+async def demod_burst(dut):
+    """Reset from X, then one burst demodulated, against the model."""
+    await check_x_start(dut, DEMOD_CONTROLS, DEMOD_INPUTS)
+    failures = []
+    watcher = cocotb.start_soon(watch_release(dut, DEMOD_CONTROLS, failures))
+    started = time.monotonic()
+    tb = dmd_lib.DemodTb(dut, DEMOD_BUILD, seed=4803, watchdog_cycles=WATCHDOG_CYCLES)
+    first_cycle = dmd_lib.cycles_now()
+    await tb.reset()
+    await tb.cycles(EDGES_CHECKED)
+    assert watcher.done(), "reset release not watched"
+    assert not failures, "; ".join(failures)
+
+    scene, plan = demod_scene(tb)
+    await demod_run(tb, scene, plan)
+    record_speed(tb, "gate_demod", started, first_cycle)

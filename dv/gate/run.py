@@ -10,7 +10,9 @@ ROOT = Path(__file__).resolve().parents[2]
 
 # Testbench top and test of each synthesized wrapper
 BUILDS = {"gr_lint_payload": ("tb_gate_payload", "payload_job"),
-          "gr_lint_gateway": ("tb_gate_gateway", "gateway_job")}
+          "gr_lint_gateway": ("tb_gate_gateway", "gateway_job"),
+          "gr_lint_demod": ("tb_gate_demod", "demod_burst")}
+DEMOD = "gr_lint_demod"
 
 
 def library_files(netlist):
@@ -30,28 +32,49 @@ def library_files(netlist):
     return files, macros
 
 
+def demod_build(carriers, counter_width):
+    """Name of the demodulator testbench's build with that carrier count and counter width."""
+    sys.path.insert(0, str(ROOT / "dv" / "demod" / "top"))
+    from dmd_lib import BUILDS as builds
+
+    for name, cfg in builds.items():
+        if (cfg.carriers, cfg.counter_width) == (carriers, counter_width):
+            return name
+    raise SystemExit(f"no testbench build has {carriers} carriers and a {counter_width}-bit counter")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the gate-level test of a netlist in Icarus.")
     parser.add_argument("top", choices=sorted(BUILDS))
-    parser.add_argument("windows", type=int)
+    parser.add_argument("size", type=int, help="windows of the decoder, carriers of the demodulator")
     parser.add_argument("netlist", type=Path)
+    parser.add_argument("--counter-width", type=int, help="sample counter bits of the demodulator")
     args = parser.parse_args()
 
     toplevel, testcase = BUILDS[args.top]
+    if args.top == DEMOD:
+        if args.counter_width is None:
+            parser.error("the demodulator needs --counter-width")
+        build = demod_build(args.size, args.counter_width)
+        label = build
+        test_env = {"GR_GATE_BUILD": build}
+    else:
+        label = f"w{args.size}"
+        test_env = {"GR_GATE_WINDOWS": str(args.size)}
     netlist = args.netlist.resolve()
     files, macros = library_files(netlist)
     print(f"{netlist.name}: SRAM macros {', '.join(macros) or 'none'}")
     build_dir = Path(os.environ.get("GR_BUILD_DIR", ROOT / "build")) / "gate" / \
-        f"{args.top}_w{args.windows}"
-    sys.path[:0] = [str(ROOT / "dv" / "gate"), str(ROOT / "dv" / "top")]
+        f"{args.top}_{label}"
+    sys.path[:0] = [str(ROOT / "dv" / "gate"), str(ROOT / "dv" / "top"),
+                    str(ROOT / "dv" / "demod" / "top"), str(ROOT / "dv" / "demod" / "model")]
 
     runner = get_runner("icarus")
     runner.build(sources=[netlist, *files, ROOT / "dv" / "gate" / f"{toplevel}.sv"],
                  hdl_toplevel=toplevel, build_args=["-gno-specify"], build_dir=build_dir,
                  timescale=("1ns", "1ps"))
     results = runner.test(test_module="gate_checks", hdl_toplevel=toplevel, testcase=testcase,
-                          build_dir=build_dir, test_dir=build_dir, seed=1,
-                          extra_env={"GR_GATE_WINDOWS": str(args.windows)})
+                          build_dir=build_dir, test_dir=build_dir, seed=1, extra_env=test_env)
     count, failed = get_results(results)
     assert count > 0, "no cocotb test ran"
     assert failed == 0, f"{failed} of {count} gate-level tests failed"
