@@ -128,7 +128,12 @@ PNR_UNITS ?= gr_siso_ctrl gr_bnd_store gr_bwd_proc gr_fwd_proc gr_llr gr_ilv_age
 PNR_GATEWAY_UNITS ?= gr_apb_regs gr_job_setup gr_depuncture gr_input_mem gr_iter_ctrl \
   gr_crc_combine gr_dec_mem gr_out_stage gr_dma_desc gr_dma_rd gr_dma_wr gr_dma_status \
   gr_dma_slots gr_dma_rd_port gr_dma_wr_port
-PNR_DEMOD_UNITS ?= gr_dmd_regs gr_dmd_plan gr_dmd_mf gr_dmd_buf gr_dmd_acq gr_dmd_track gr_dmd_demap
+# The demodulator's acquisition and tracker are past 40,000 cells at any carrier count, so they
+# are laid out as their units, and their own level (state memories, queues) is not laid out
+# alone. The plan and the matched filter are laid out at the small build (syn/flow/config.mk).
+PNR_DEMOD_UNITS ?= gr_dmd_regs gr_dmd_plan gr_dmd_mf gr_dmd_buf gr_dmd_acq_corr gr_dmd_acq_peak \
+  gr_dmd_acq_est gr_dmd_acq_noise gr_dmd_track_sched gr_dmd_track_interp gr_dmd_track_nco \
+  gr_dmd_track_timing gr_dmd_track_carrier gr_dmd_demap
 
 # A unit whose layout stops goes on to the next one and fails the report for want of its reports.
 pnr-units:

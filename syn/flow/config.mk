@@ -17,6 +17,16 @@ ifeq ($(FLOW_VARIANT),gateway)
 VERILOG_DEFINES += -D GR_UNIT_GATEWAY
 endif
 
+# The demod variant lays out a unit of the demodulator. The plan and the matched filter grow with
+# the carrier count and are past 40,000 cells at 16 carriers, so they take the small build of the
+# tests (two carriers, 16-bit counter) through their CFG parameter. The filter's shared taps keep
+# it past 40,000 cells even then.
+ifeq ($(FLOW_VARIANT),demod)
+ifneq ($(filter gr_dmd_plan gr_dmd_mf,$(DESIGN_NAME)),)
+export VERILOG_TOP_PARAMS = CFG gr_dmd_pkg::GR_DMD_CFG_SMALL
+endif
+endif
+
 # Mapping for area. Adders take the default carry chain instead of the Kogge-Stone map, and
 # the recursion loops still close with margin (make timing-acs for the loops alone).
 export ABC_AREA ?= 1
