@@ -8,10 +8,11 @@ from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 
-# Testbench top and test of each synthesized wrapper
-BUILDS = {"gr_lint_payload": ("tb_gate_payload", "payload_job"),
-          "gr_lint_gateway": ("tb_gate_gateway", "gateway_job"),
-          "gr_lint_demod": ("tb_gate_demod", "demod_burst")}
+# Testbench top and test of each synthesized wrapper, and the file its testbench records the
+# speed in
+BUILDS = {"gr_lint_payload": ("tb_gate_payload", "payload_job", "measurements.json"),
+          "gr_lint_gateway": ("tb_gate_gateway", "gateway_job", "measurements.json"),
+          "gr_lint_demod": ("tb_gate_demod", "demod_burst", "measurements/gate_demod.json")}
 DEMOD = "gr_lint_demod"
 
 
@@ -51,7 +52,7 @@ def main():
     parser.add_argument("--counter-width", type=int, help="sample counter bits of the demodulator")
     args = parser.parse_args()
 
-    toplevel, testcase = BUILDS[args.top]
+    toplevel, testcase, record = BUILDS[args.top]
     if args.top == DEMOD:
         if args.counter_width is None:
             parser.error("the demodulator needs --counter-width")
@@ -69,6 +70,10 @@ def main():
     sys.path[:0] = [str(ROOT / "dv" / "gate"), str(ROOT / "dv" / "top"),
                     str(ROOT / "dv" / "demod" / "top"), str(ROOT / "dv" / "demod" / "model")]
 
+    # A record left by an earlier run would hide one that this run did not write.
+    record = build_dir / record
+    record.unlink(missing_ok=True)
+
     runner = get_runner("icarus")
     runner.build(sources=[netlist, *files, ROOT / "dv" / "gate" / f"{toplevel}.sv"],
                  hdl_toplevel=toplevel, build_args=["-gno-specify"], build_dir=build_dir,
@@ -78,7 +83,8 @@ def main():
     count, failed = get_results(results)
     assert count > 0, "no cocotb test ran"
     assert failed == 0, f"{failed} of {count} gate-level tests failed"
-    print((build_dir / "measurements.json").read_text())
+    assert record.is_file(), f"the test recorded no speed in {record.name}"
+    print(record.read_text())
 
 
 if __name__ == "__main__":
