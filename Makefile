@@ -131,8 +131,8 @@ PNR_GATEWAY_UNITS ?= gr_apb_regs gr_job_setup gr_depuncture gr_input_mem gr_iter
 # The demodulator's acquisition and tracker are past 40,000 cells at any carrier count, so they
 # are laid out as their units, and their own level (state memories, queues) is not laid out
 # alone. The plan and the matched filter are laid out at the small build (syn/flow/config.mk).
-# The matched filter, the correlator and the estimator stay past 40,000 cells, because they have
-# no smaller size and no units of their own.
+# The matched filter, the correlator, the estimator and the interpolator stay past 40,000 cells
+# in the flow's synthesis, because they have no smaller size and no units of their own.
 PNR_DEMOD_UNITS ?= gr_dmd_regs gr_dmd_plan gr_dmd_mf gr_dmd_buf gr_dmd_acq_corr gr_dmd_acq_peak \
   gr_dmd_acq_est gr_dmd_acq_noise gr_dmd_track_sched gr_dmd_track_interp gr_dmd_track_nco \
   gr_dmd_track_timing gr_dmd_track_carrier gr_dmd_demap
