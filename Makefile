@@ -110,10 +110,10 @@ area:
 # FLOW_TARGET=grt stops the layout after global routing.
 FLOW_TARGET ?= finish
 
-# UNIT_CFG=gateway lays out a unit with the gateway build's configuration, in the flow
-# variant of that name.
+# UNIT_CFG=gateway lays out a unit with the gateway build's configuration, and UNIT_CFG=demod a
+# unit of the demodulator (with FLIST=rtl/demod/demod.f), each in the flow variant of that name.
 UNIT_CFG ?= payload
-PNR_VARIANT = $(if $(filter gateway,$(UNIT_CFG)),gateway,base)
+PNR_VARIANT = $(if $(filter gateway demod,$(UNIT_CFG)),$(UNIT_CFG),base)
 
 # Every layout starts from an empty flow folder, so its figures belong to one commit.
 pnr:
@@ -128,12 +128,23 @@ PNR_UNITS ?= gr_siso_ctrl gr_bnd_store gr_bwd_proc gr_fwd_proc gr_llr gr_ilv_age
 PNR_GATEWAY_UNITS ?= gr_apb_regs gr_job_setup gr_depuncture gr_input_mem gr_iter_ctrl \
   gr_crc_combine gr_dec_mem gr_out_stage gr_dma_desc gr_dma_rd gr_dma_wr gr_dma_status \
   gr_dma_slots gr_dma_rd_port gr_dma_wr_port
+# The demodulator's acquisition and tracker are past 40,000 cells at any carrier count, so they
+# are laid out as their units, and their own level (state memories, queues) is not laid out
+# alone. The plan and the matched filter are laid out at the small build (syn/flow/config.mk).
+# The matched filter, the correlator, the estimator and the interpolator stay past 40,000 cells
+# in the flow's synthesis, because they have no smaller size and no units of their own.
+PNR_DEMOD_UNITS ?= gr_dmd_regs gr_dmd_plan gr_dmd_mf gr_dmd_buf gr_dmd_acq_corr gr_dmd_acq_peak \
+  gr_dmd_acq_est gr_dmd_acq_noise gr_dmd_track_sched gr_dmd_track_interp gr_dmd_track_nco \
+  gr_dmd_track_timing gr_dmd_track_carrier gr_dmd_demap
 
 # A unit whose layout stops goes on to the next one and fails the report for want of its reports.
 pnr-units:
 	for unit in $(PNR_UNITS); do $(MAKE) pnr TOP=$$unit || true; done
 	for unit in $(PNR_GATEWAY_UNITS); do \
 	  $(MAKE) pnr TOP=$$unit UNIT_CFG=gateway FLIST=rtl/gateway.f || true; \
+	done
+	for unit in $(PNR_DEMOD_UNITS); do \
+	  $(MAKE) pnr TOP=$$unit UNIT_CFG=demod FLIST=rtl/demod/demod.f || true; \
 	done
 	$(MAKE) pnr-report
 
@@ -142,7 +153,7 @@ PNR_STAGE ?= final
 
 pnr-report:
 	python3 syn/pnr_report.py --stage $(PNR_STAGE) $(PNR_UNITS) \
-	  $(addsuffix :gateway,$(PNR_GATEWAY_UNITS))
+	  $(addsuffix :gateway,$(PNR_GATEWAY_UNITS)) $(addsuffix :demod,$(PNR_DEMOD_UNITS))
 
 # Slack by corner of a finished layout (SLACK_STAGE=final) or of the placement after clock tree
 # synthesis (SLACK_STAGE=cts), into reports/.../corner_slack_<stage>.rpt
@@ -151,15 +162,30 @@ pnr-slack:
 	GR_SLACK_STAGE=$(SLACK_STAGE) FLOW_VARIANT=$(PNR_VARIANT) RUN_SCRIPT=$(CURDIR)/syn/flow/stage_slack.tcl \
 	  syn/run_flow.sh run $(TOP) $(FLIST) $(wildcard rtl/lint/$(TOP).sv)
 
-# Gate-level test in Icarus of TOP synthesized through its lint wrapper at GATE_WINDOWS windows
-GATE_TOP = $(patsubst gr_ctc_%,gr_lint_%,$(TOP))
+# Gate-level test in Icarus of TOP synthesized through its lint wrapper, the decoder at
+# GATE_WINDOWS windows and the demodulator (TOP=gr_tdma_demod FLIST=rtl/demod/demod.f) at
+# GATE_CARRIERS carriers with a GATE_COUNTER-bit counter, which must be a build of its testbench
 GATE_WINDOWS ?= 1
+GATE_CARRIERS ?= 2
+GATE_COUNTER ?= 16
+ifeq ($(TOP),gr_tdma_demod)
+GATE_TOP = gr_lint_demod
+GATE_WRAPPER = rtl/demod/lint/gr_lint_demod.sv
+GATE_PARAMS = Carriers $(GATE_CARRIERS) CounterWidth $(GATE_COUNTER)
+GATE_VARIANT = gate_c$(GATE_CARRIERS)_n$(GATE_COUNTER)
+GATE_ARGS = $(GATE_CARRIERS) --counter-width $(GATE_COUNTER)
+else
+GATE_TOP = $(patsubst gr_ctc_%,gr_lint_%,$(TOP))
+GATE_WRAPPER = rtl/lint/$(GATE_TOP).sv
+GATE_PARAMS = Windows $(GATE_WINDOWS)
 GATE_VARIANT = gate_w$(GATE_WINDOWS)
+GATE_ARGS = $(GATE_WINDOWS)
+endif
 
 gate:
-	FLOW_VARIANT=$(GATE_VARIANT) VERILOG_TOP_PARAMS="Windows $(GATE_WINDOWS)" \
-	  syn/run_flow.sh synth $(GATE_TOP) $(FLIST) rtl/lint/$(GATE_TOP).sv
-	python3 dv/gate/run.py $(GATE_TOP) $(GATE_WINDOWS) \
+	FLOW_VARIANT=$(GATE_VARIANT) VERILOG_TOP_PARAMS="$(GATE_PARAMS)" \
+	  syn/run_flow.sh synth $(GATE_TOP) $(FLIST) $(GATE_WRAPPER)
+	python3 dv/gate/run.py $(GATE_TOP) $(GATE_ARGS) \
 	  build/flow/$(GATE_TOP)/results/ihp-sg13g2/$(GATE_TOP)/$(GATE_VARIANT)/1_2_yosys.v
 
 # Hooks filled in later, each failing until its script exists
