@@ -104,13 +104,13 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make synth` | OpenROAD flow synthesis of `TOP` (default `gr_ctc_payload`, `FLIST=rtl/gateway.f` for the gateway), with run time and peak memory |
 | `make synth-timing` | setup timing of the synthesized `TOP` at the slow corner, before placement |
 | `make area` | hierarchical synthesis of `TOP` (default `gr_siso_window`), cells, area, flops and RAM bits by unit |
-| `make pnr` | OpenROAD flow layout of the unit `TOP` from an empty flow folder, with the payload configuration, or the gateway configuration with `UNIT_CFG=gateway FLIST=rtl/gateway.f`; `FLOW_TARGET=grt` stops after global routing |
-| `make pnr-units` | layout of every unit of both builds (`PNR_UNITS`, `PNR_GATEWAY_UNITS`), then `make pnr-report` |
-| `make pnr-report` | commit, cells, area, slack by corner, DRC count and open nets of every unit of both lists, from the flow's reports; fails on a missing or unreadable report, on any violation and on a run whose tree differed from its commit |
+| `make pnr` | OpenROAD flow layout of the unit `TOP` from an empty flow folder, with the payload configuration, the gateway configuration with `UNIT_CFG=gateway FLIST=rtl/gateway.f`, or a demodulator unit with `UNIT_CFG=demod FLIST=rtl/demod/demod.f`; `FLOW_TARGET=grt` stops after global routing |
+| `make pnr-units` | layout of every unit of both builds and of the demodulator (`PNR_UNITS`, `PNR_GATEWAY_UNITS`, `PNR_DEMOD_UNITS`), then `make pnr-report` |
+| `make pnr-report` | commit, cells, area, slack by corner, DRC count and open nets of every unit of the three lists, from the flow's reports; fails on a missing or unreadable report, on any violation and on a run whose tree differed from its commit |
 | `make pnr-slack` | slack by corner of the finished layout of `TOP`, or with `SLACK_STAGE=cts` of its placement after clock tree synthesis |
-| `make gate` | synthesizes `TOP` at one window and runs one top-level test on the netlist in Icarus, starting from X |
+| `make gate` | synthesizes `TOP` at one window (the demodulator at two carriers) and runs one top-level test on the netlist in Icarus, starting from X |
 | `make lint-demod`, `make elab-demod` | lint and elaboration of the demodulator alone (both are also part of `make lint` and `make elab`) |
-| `make accuracy-demod` | accuracy figures of the demodulator's bit-exact model, outside CI |
+| `make accuracy-demod`, `make loss-budget-demod` | accuracy figures and loss budget of the demodulator's bit-exact model, outside CI |
 
 CI (`.ci/run`) runs `make lint elab test formal coverage mutants` over both
 blocks, about an hour on 8 cores: the tests about 14 minutes, the proofs 6,
