@@ -131,9 +131,9 @@ the rest.
 | traceback loop alone, slow corner | 4.43 ns | 14.6 ns | `make timing-acs` |
 | SISO window, payload configuration, synthesis | 80,040 cells, 1.50 mm2 | at most 120,000 cells | `make area` (synthesis of `gr_siso_window` by unit) |
 | payload build, W = 8, synthesis | 765,352 cells (137 SRAM macros), 18.45 mm2; 47 min wall on a loaded machine, 2.2 GB peak | none stated | `make synth` |
-| gateway build, W = 16, synthesis | 1,592,273 cells (261 SRAM macros), 35.93 mm2; 1 h 52 min wall on a loaded machine, 4.3 GB peak (slot table before its last change, known issues) | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
+| gateway build, W = 16, synthesis | 1,584,337 cells (261 SRAM macros), 35.86 mm2; 2 h 31 min wall on a loaded machine, 4.6 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), 0 of 96,429 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing` |
-| setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), 0 of 189,164 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
+| setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), 0 of 188,770 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | layout by unit, both builds | 4 of 31 units laid out with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others not yet laid out again (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,332 cells, 36 macros), from X in Icarus | control outputs known from the first edge after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 157 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (208,006 cells, 32 macros), from X in Icarus | control outputs known from the first edge after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 232 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
@@ -171,10 +171,15 @@ one SDC (`syn/flow/constraint.sdc`). The window (`gr_siso_ctrl`,
 and the two ports) are split into their units, and every other unit below
 the engine is laid out whole. The gateway's exchange memory at 16 windows
 (a crossbar of 128,422 cells at synthesis) is laid out at the payload's
-eight windows (`gr_ext_mem`). `make pnr-units` runs every unit, `make pnr
-TOP=<unit>` one of them (with `UNIT_CFG=gateway FLIST=rtl/gateway.f` for the
-gateway configuration) from an empty flow folder, and `make pnr-report`
-prints the table below from the flow's reports. The report fails on a
+eight windows (`gr_ext_mem`). The demodulator's units (`PNR_DEMOD_UNITS`)
+use the same configuration and SDC in the flow variant `demod`. The plan
+and the matched filter are laid out at the small build (two carriers, 16-bit
+counter), the acquisition and the tracker as their units, and the rest at
+16 carriers. `make pnr-units` runs every unit, `make pnr TOP=<unit>` one of
+them (with `UNIT_CFG=gateway FLIST=rtl/gateway.f` for the gateway
+configuration, `UNIT_CFG=demod FLIST=rtl/demod/demod.f` for the
+demodulator) from an empty flow folder, and `make pnr-report` prints the
+table below from the flow's reports. The report fails on a
 missing report, a line it cannot read, any violation, and a run whose tree
 differed from its commit.
 
@@ -209,7 +214,10 @@ under `syn/flow/`:
 - `gr_siso_ctrl` has a fixed die, and `syn/flow/macros_two_columns.tcl`
   places its eight RM_IHPSG13_1P_64x64 macros in two columns of four, back
   to back in pairs, so that every pin edge faces one of three logic
-  channels and no macro sits at the die edge.
+  channels and no macro sits at the die edge. Vertical gaps of 55 um beside
+  each column and 110 um between them carry the nets between channels.
+  With them global routing ends with no overflow (Metal3 at 46 %), where
+  columns flush with the core edge congested.
 
 Units laid out with this flow (`make pnr-report`, which lists every unit of
 `PNR_UNITS` and `PNR_GATEWAY_UNITS`). A unit passes when every net is routed,
@@ -430,8 +438,8 @@ the netlist of the two-carrier build in Icarus.
 | false detections over 10,000 noise-only windows, same threshold | 5e-4 | at most 1e-3 | `make accuracy-demod` |
 | uncoded BER loss at 1e-2, 1,024-symbol bursts | QPSK 0.13 dB, 8PSK 0.34 dB, 16QAM 0.38 dB | at most 0.3, 0.5 and 0.8 dB | `make accuracy-demod` |
 | coded FER, rate 1/2, N = 424, QPSK, against ideally synchronized soft values | ideal receiver 1 % at 1.52 dB, demodulator above 1 % up to 5.0 dB (FER 0.477 at 2.0 dB, 0.037 at 5.0 dB; gap more than 3.48 dB) | within 0.5 dB | `make accuracy-demod` |
-| synthesis of `gr_tdma_demod`, 16 carriers, hierarchical | 871,538 cells (32 SRAM macros), 14.97 mm2, 53,817 flops | none stated | `make area TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
-| setup slack before placement, slow corner | +3.54 ns worst over 62,105 endpoints with the two valid enables of the matched filter taken as ideal; -20.59 ns with them unbuffered | no negative slack | `make synth-timing TOP=gr_tdma_demod FLOW_RESULTS=build/flow/gr_tdma_demod/results/ihp-sg13g2/gr_tdma_demod/area` |
+| synthesis of `gr_tdma_demod`, 16 carriers, hierarchical | 1,106,744 cells (32 SRAM macros), 17.61 mm2, 55,894 flops; 34 min wall on a loaded machine, 3.9 GB peak | none stated | `make area TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
+| setup slack before placement, slow corner | +3.12 ns worst (correlator of the acquisition), 0 of 65,390 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_tdma_demod FLOW_RESULTS=build/flow/gr_tdma_demod/results/ihp-sg13g2/gr_tdma_demod/area` |
 | line and branch coverage of `rtl/demod` | 97.8 % lines, 97.0 % branches, 8 of 8 cover points | 90 % lines and branches | `make coverage` |
 | mutants, the demodulator's own table of 30 rows (`dv/demod/mutants/table.csv`, deliberate test bugs) | 26 killed, 2 equivalent (DM19 proved by eqy, DM24 proved by eqy at 16 carriers only), 2 waived with their reasons (DM01, DM17) | at most two waived | `make mutants` |
 | SymbiYosys proofs of the demodulator: tracker scheduler spacing, starts and progress at 3 carriers; demapper order, beats, one TLAST and one close a burst at 2 carriers | 4 of 4 tasks pass: spacing unbounded (abc pdr), order bounded at depth 16, two cover tasks | every task passes | `make formal` (suites `dmd_sched`, `dmd_demap`) |
