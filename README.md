@@ -267,25 +267,23 @@ global routing only, which ended with congestion (known issues).
 
 ## Known issues
 
-- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 4 have been
-  laid out with the current flow and pass (README, Layout), so `make pnr`
-  meets the release requirement for those only, and `make pnr-report`
-  fails on the others for want of a layout. The port model, the power grid
-  and the global routing settings changed for every unit, so all of them
-  have to be laid out again.
-- Ten units routed clean with the flow before this change (commit f682126,
-  core ring, 0.4 ns minimum port delay from the ideal clock): `gr_llr`,
-  `gr_bnd_store`, `gr_ilv_agen`, `gr_crc_combine`, `gr_apb_regs`,
-  `gr_job_setup`, `gr_dma_desc`, `gr_dma_rd_port`, `gr_dma_wr_port` and
-  `gr_dma_status`. Their fast-corner hold slack was +0.017 ns to
-  +0.174 ns. Those not in the table above have not been run again.
-- These units had earlier attempts (two for most) and have not been laid
-  out with the current flow. Their best figures come from the flow
-  before this change, so they name no current layout:
+- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, the units in the
+  Layout table pass with the current flow, so `make pnr` meets the release
+  requirement for those only, and `make pnr-report` fails on the others for
+  want of a layout. Detailed routing on a machine shared with syntheses
+  and simulations took 25 minutes to two hours a unit even for units of
+  400 to 6,300 cells, so the remaining units were not reached.
+- `gr_out_stage` passed with the current flow on commit 0a375b6 (8,218
+  cells, +2.130 ns and +0.148 ns at the fast corner), but that run's
+  reports are not on this machine, so the table does not list it.
+- These units had two earlier attempts or more and have not been laid out
+  with the current flow. Their best figures come from the flow before the
+  port model and power grid changed, so they name no current layout:
   - `gr_fwd_proc`: +3.525 ns setup and +0.205 ns hold after global
     routing, 17,260 violations after the first pass of detailed routing.
   - `gr_bwd_proc`: +2.021 ns and +0.204 ns, 9,083 violations after the
-    second pass.
+    second pass. A run with the current settings was stopped in clock tree
+    synthesis to keep the machine's load within its cores.
   - `gr_dma_slots`: +1.465 ns and +0.210 ns, 5,756 violations after the
     third pass. A run to global routing on the RTL before the slot table
     change showed no overflow, with Metal2 and Metal3 at 24 % and 26 % and
@@ -301,26 +299,16 @@ global routing only, which ended with congestion (known issues).
     resizer's 20 % buffer limit.
   - `gr_dma_wr`: +2.308 ns and +0.215 ns after global routing with pins
     one track apart.
+  - `gr_llr`, `gr_bnd_store`, `gr_ilv_agen` and `gr_job_setup` routed
+    clean with the flow before the change (commit f682126), with fast-corner
+    hold slack of +0.017 ns to +0.174 ns.
 - Never laid out: `gr_ext_mem`, `gr_ctx_queue`, `gr_input_mem`,
   `gr_dec_mem`, `gr_dma_rd` (whose RTL changed after its last layout) and
-  the gateway configuration of the shared units except those in the table.
-- `gr_siso_ctrl` still ends global routing with congestion after two
-  trials of the macro placement script. With the rows at the die edges
-  (two logic channels) the overflow was 1,882, nearly all of it over and
-  beside the macros of the top and bottom rows, where the nets from the
-  unit's pins on those edges had no way in. With the rows off the die edge
-  (three channels, the current script) the congestion regions doubled
-  (3,438 in the last report against 1,474), now over the macro pairs at
-  both sides of the die, because the columns sit flush with the core edge
-  and the nets between channels have only the 61 um gap and the 17 um die
-  margins to cross the 129 um pairs. The run was stopped in the router's
-  extra iterations. The next trial is a wider die with a routing gap
-  beside each column as well, or fewer, squarer buffer macros.
-- Detailed routing of a unit on this machine, shared by several engineers
-  (a load of about 20 on 8 cores), takes about 10 minutes a pass for
-  8,000 cells on four threads. `gr_out_stage` needed 5 passes (4,419
-  violations after the first, 0 after the fifth) and 77 minutes in all, so
-  the larger units need several hours each.
+  the gateway configuration of the other shared units not in the table.
+- `gr_siso_ctrl` now ends global routing with no overflow (+3.377 ns and
+  +4.945 ns setup, +0.266 ns and +0.175 ns hold at the slow and fast
+  corners), and detailed routing went from 6,961 violations after the
+  first pass to 2,022 after the third before the run was ended for time.
 - The port delays count from the clock at the first flop that the SDC
   finds in the unit. Its insertion delay differs from that of the other
   flops by the skew of the unit's own tree (0.27 ns to 0.38 ns at the fast
@@ -340,15 +328,11 @@ global routing only, which ended with congestion (known issues).
   is past 40,000 cells. The paths between units are covered by the SDC's
   port budgets (30 % of the cycle on each side for setup, the clock-to-Q
   model for hold), not timed.
-- Both full-size syntheses and their setup timing ran on commit f682126,
-  with the SDC before the port model changed (the maximum delays, which
-  are all that the setup timing uses on an ideal clock, are the same). The
-  gateway build was therefore synthesized before the slot table change of
-  `gr_dma_slots` (each read port carries only the fields of its reader),
-  whose own module is kept in the hierarchical synthesis, so its figures
-  include read multiplexers of the whole 197-bit entry on all three ports
-  instead of 76, 60 and 61 bits. The payload build does not contain the
-  slot table, so its figures are those of the current RTL.
+- The payload build's synthesis and setup timing ran on commit f682126.
+  No RTL of the payload build has changed since, and the SDC's maximum
+  delays, which are all that the setup timing uses on an ideal clock, are
+  the same, so those figures stand. The gateway build was synthesized again
+  on the current RTL.
 - The accuracy margin (0.036 dB) is within the statistical noise of 1,000
   frames a point. The loss comes from the sub-window and window-edge
   initialization one iteration late, not from the number formats.
@@ -484,3 +468,15 @@ loss-budget-demod` at 100 frames a point.
   mostly buf_8 and buf_16 cells, for reasons not yet found.
 - The acquisition's new metric needs 56 more 17 by 17 multipliers, which
   doubles the engine (273,052 generic cells against 150,016 before).
+- Every demodulator unit is still to be laid out. `gr_dmd_regs` stopped in
+  global routing with an overflow of 77 to 126 over the pin edges of its
+  status FIFO's four RM_IHPSG13_2P_256x32 macros, only 6 of whose 368 pins
+  the macro placer could align to the track grid (after clock tree
+  synthesis +0.088 ns setup at the slow corner, on the APB read path from
+  `paddr_i` to `prdata_o`). `gr_dmd_demap` passed global routing with no
+  overflow (+2.569 ns and +4.605 ns setup, +0.371 ns and +0.202 ns hold)
+  and was ended in detailed routing. The matched filter (140,938 cells at
+  two carriers), the correlator (219,786 cells before the metric change),
+  the estimator (89,104 cells) and the interpolator (74,815 cells) stay
+  past 40,000 cells even at the small build, so each needs an RTL split
+  before it can be laid out alone.
