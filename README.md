@@ -464,10 +464,13 @@ loss-budget-demod` at 100 frames a point.
   status is picked, before it is posted. Each still gets its CONFIG_ERROR
   status in order.
 - The matched filter's data registers without enables cost buffers at
-  synthesis: the filter grew from 3.14 mm2 to 3.76 mm2 before placement,
-  mostly buf_8 and buf_16 cells, for reasons not yet found.
+  synthesis: the filter alone grew from 3.14 mm2 to 3.76 mm2 before
+  placement, mostly buf_8 and buf_16 cells, for reasons not yet found. In
+  the synthesis of the whole demodulator it is 3.27 mm2.
 - The acquisition's new metric needs 56 more 17 by 17 multipliers, which
-  doubles the engine (273,052 generic cells against 150,016 before).
+  nearly doubles the engine (273,052 generic cells against 150,016 before;
+  609,100 cells and 6.12 mm2 in the flow's synthesis of the whole
+  demodulator).
 - Every demodulator unit is still to be laid out. `gr_dmd_regs` stopped in
   global routing with an overflow of 77 to 126 over the pin edges of its
   status FIFO's four RM_IHPSG13_2P_256x32 macros, only 6 of whose 368 pins
