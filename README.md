@@ -426,7 +426,7 @@ the netlist of the two-carrier build in Icarus.
 | setup slack before placement, slow corner | +3.12 ns worst (correlator of the acquisition), 0 of 65,390 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_tdma_demod FLOW_RESULTS=build/flow/gr_tdma_demod/results/ihp-sg13g2/gr_tdma_demod/area` |
 | line and branch coverage of `rtl/demod` | 97.8 % lines, 97.0 % branches, 8 of 8 cover points | 90 % lines and branches | `make coverage` |
 | mutants, the demodulator's own table of 30 rows (`dv/demod/mutants/table.csv`, deliberate test bugs) | 26 killed, 2 equivalent (DM19 proved by eqy, DM24 proved by eqy at 16 carriers only), 2 waived with their reasons (DM01, DM17) | at most two waived | `make mutants` |
-| SymbiYosys proofs of the demodulator: tracker scheduler spacing, starts and progress at 3 carriers; demapper order, beats, one TLAST and one close a burst at 2 carriers | 4 of 4 tasks pass: spacing unbounded (abc pdr), order bounded at depth 16, two cover tasks | every task passes | `make formal` (suites `dmd_sched`, `dmd_demap`) |
+| SymbiYosys proofs of the demodulator: tracker scheduler spacing, starts and progress at 3 carriers; demapper order, beats, one TLAST and one close a burst at 2 carriers with free symbol values and LLR scales; plan status order, one status an entry, start of the oldest entry, one close a start, at two carriers of two entries | 6 of 6 tasks pass: spacing unbounded (abc pdr), demapper order bounded at depth 16, plan order bounded at depth 22, three cover tasks | every task passes | `make formal` (suites `dmd_sched`, `dmd_demap`, `dmd_plan`) |
 
 The accuracy figures come from one run of `make accuracy-demod` (seed 2026,
 2 workers, 1,887 s) with the recommended loop settings (TIMING_LOOP 3, 13,
