@@ -328,6 +328,9 @@ global routing only, which ended with congestion (known issues).
   is past 40,000 cells. The paths between units are covered by the SDC's
   port budgets (30 % of the cycle on each side for setup, the clock-to-Q
   model for hold), not timed.
+- The gate-level runner gained the demodulator's build. The decoder's
+  `make gate` runs use the same runner and were not run again after that
+  change, so their figures are from the runner before it.
 - The payload build's synthesis and setup timing ran on commit f682126.
   No RTL of the payload build has changed since, and the SDC's maximum
   delays, which are all that the setup timing uses on an ideal clock, are
