@@ -134,7 +134,7 @@ equivalence proofs the rest.
 | gateway build, W = 16, synthesis | 1,584,337 cells (261 SRAM macros), 35.86 mm2; 2 h 31 min wall on a loaded machine, 4.6 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), 0 of 96,429 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing` |
 | setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), 0 of 188,770 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
-| layout by unit, both builds | 4 of 31 units laid out with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others not yet laid out again (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
+| layout by unit, both builds | 8 of 31 units laid out with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others not yet laid out again (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,332 cells, 36 macros), from X in Icarus | control outputs known from the first edge after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 157 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (208,006 cells, 32 macros), from X in Icarus | control outputs known from the first edge after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 232 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
@@ -220,7 +220,7 @@ under `syn/flow/`:
   columns flush with the core edge congested.
 
 Units laid out with this flow (`make pnr-report`, which lists every unit of
-`PNR_UNITS` and `PNR_GATEWAY_UNITS`). A unit passes when every net is routed,
+`PNR_UNITS`, `PNR_GATEWAY_UNITS` and `PNR_DEMOD_UNITS`). A unit passes when every net is routed,
 the detailed router reports no DRC violation, and setup and hold slack are
 positive at both corners with the parasitics of the routed layout. The commit
 is the one the layout ran on. Cells include the tap cells and the buffers of
@@ -228,47 +228,62 @@ the timing repair, area includes the macros, slack is in ns.
 
 | unit | config | commit | cells | macros | area um2 | setup slow | setup fast | hold slow | hold fast | DRC | open nets | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| gr_siso_ctrl | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
+| gr_siso_ctrl | payload | 362ff8c | 19,850 | 8 | 670,924 | +2.866 | +4.764 | +0.029 | +0.043 | 0 | 0 | pass |
 | gr_bnd_store | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_bwd_proc | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_bwd_proc | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_fwd_proc | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_llr | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_ilv_agen | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_ilv_agen | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_iter_ctrl | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_crc_combine | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_crc_combine | payload | 3c410e7 | 4,160 | 0 | 43,743 | +3.437 | +7.830 | +0.491 | +0.192 | 0 | 0 | pass |
 | gr_ext_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_apb_regs | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_apb_regs | payload | 3c410e7 | 6,314 | 0 | 92,558 | +1.153 | +4.113 | +0.392 | +0.185 | 0 | 0 | pass |
 | gr_ctx_queue | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_job_setup | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_depuncture | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_input_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_out_stage | payload | 0a375b6 | 8,218 | 0 | 125,627 | +2.130 | +7.345 | +0.394 | +0.148 | 0 | 0 | pass |
+| gr_out_stage | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_encoder | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_apb_regs | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_apb_regs | gateway | 3c410e7 | 6,942 | 0 | 102,067 | +1.019 | +4.039 | +0.394 | +0.180 | 0 | 0 | pass |
 | gr_job_setup | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_depuncture | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_input_mem | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_iter_ctrl | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_crc_combine | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_crc_combine | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_dec_mem | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_out_stage | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_dma_desc | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dma_desc | gateway | 3c410e7 | 3,108 | 0 | 47,360 | +4.189 | +5.285 | +0.403 | +0.189 | 0 | 0 | pass |
 | gr_dma_rd | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_dma_wr | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_dma_status | gateway | c1cc13d | 2,740 | 0 | 43,992 | +5.319 | +5.714 | +0.379 | +0.184 | 0 | 0 | pass |
-| gr_dma_slots | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (commit.txt: missing) |
-| gr_dma_rd_port | gateway | 0a375b6 | 390 | 0 | 3,941 | +4.065 | +5.239 | +0.419 | +0.188 | 0 | 0 | pass |
-| gr_dma_wr_port | gateway | 81a972e | 1,401 | 0 | 15,555 | +3.757 | +5.118 | +0.427 | +0.188 | 0 | 0 | pass |
+| gr_dma_status | gateway | 3c410e7 | 2,740 | 0 | 43,992 | +5.319 | +5.714 | +0.379 | +0.184 | 0 | 0 | pass |
+| gr_dma_slots | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dma_rd_port | gateway | 3c410e7 | 390 | 0 | 3,941 | +4.065 | +5.239 | +0.419 | +0.188 | 0 | 0 | pass |
+| gr_dma_wr_port | gateway | 3c410e7 | 1,401 | 0 | 15,555 | +3.757 | +5.118 | +0.427 | +0.188 | 0 | 0 | pass |
+| gr_dmd_regs | demod |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
+| gr_dmd_plan | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_mf | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_buf | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_acq_corr | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_acq_peak | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_acq_est | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_acq_noise | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_track_sched | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_track_interp | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_track_nco | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_track_timing | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_track_carrier | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_demap | demod |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 
-Every unit of both lists has to be laid out again after the change of the
-port model, the power grid and the global routing settings, and the runs
-above are the ones finished so far (known issues). `gr_siso_ctrl` was run to
-global routing only, which ended with congestion (known issues).
+Eight units pass with the current flow (`make pnr-report`, which fails while
+any unit of the three lists lacks a clean layout). `gr_siso_ctrl` ran on
+commit 362ff8c, whose RTL is that of 3c410e7, and ends with hold slack of
++0.029 ns and +0.043 ns, positive but below the flow's 0.2 ns repair margin.
+The runs marked missing were ended for time (known issues).
 
 ## Known issues
 
-- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, the units in the
-  Layout table pass with the current flow, so `make pnr` meets the release
+- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, the 8 units marked
+  pass in the Layout table pass with the current flow, so `make pnr` meets the release
   requirement for those only, and `make pnr-report` fails on the others for
   want of a layout. Detailed routing on a machine shared with syntheses
   and simulations took 25 minutes to two hours a unit even for units of
@@ -305,10 +320,13 @@ global routing only, which ended with congestion (known issues).
 - Never laid out: `gr_ext_mem`, `gr_ctx_queue`, `gr_input_mem`,
   `gr_dec_mem`, `gr_dma_rd` (whose RTL changed after its last layout) and
   the gateway configuration of the other shared units not in the table.
-- `gr_siso_ctrl` now ends global routing with no overflow (+3.377 ns and
-  +4.945 ns setup, +0.266 ns and +0.175 ns hold at the slow and fast
-  corners), and detailed routing went from 6,961 violations after the
-  first pass to 2,022 after the third before the run was ended for time.
+- `gr_siso_ctrl` passes with thin hold slack (+0.029 ns and +0.043 ns),
+  below the 0.2 ns the resizer repairs to at placement. Detailed routing
+  needed seven passes (6,961 violations after the first) and 92 minutes.
+- `gr_bwd_proc` (stopped in clock tree synthesis), `gr_ilv_agen` (in
+  detailed routing) and `gr_crc_combine` in the gateway configuration (in
+  detailed routing) were ended for time. `gr_ilv_agen` had +1.712 ns and
+  +6.967 ns setup, +0.520 ns and +0.209 ns hold after global routing.
 - The port delays count from the clock at the first flop that the SDC
   finds in the unit. Its insertion delay differs from that of the other
   flops by the skew of the unit's own tree (0.27 ns to 0.38 ns at the fast
