@@ -282,8 +282,8 @@ The runs marked missing were ended for time (known issues).
 
 ## Known issues
 
-- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, the 8 units marked
-  pass in the Layout table pass with the current flow, so `make pnr` meets the release
+- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 8 pass with the
+  current flow (Layout table), so `make pnr` meets the release
   requirement for those only, and `make pnr-report` fails on the others for
   want of a layout. Detailed routing on a machine shared with syntheses
   and simulations took 25 minutes to two hours a unit even for units of
