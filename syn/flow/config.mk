@@ -52,8 +52,10 @@ export GR_FLOW_DIR
 # Floorplan, placement and timing repair
 export CORE_UTILIZATION ?= 40
 # Units that are mostly macros: at 40 % the boundary store's macros are wider than its die,
-# and macro placement finds no tiling for the memories' banks.
-ifneq ($(filter gr_bnd_store gr_input_mem gr_ext_mem gr_dec_mem,$(DESIGN_NAME)),)
+# and macro placement finds no tiling for the memories' banks. The demodulator's register file
+# holds its status FIFO in four RM_IHPSG13_2P_256x32 macros (703 um by 137 um), whose pins
+# overflowed global routing at 40 %, and the ring buffer is mostly its two-port macros.
+ifneq ($(filter gr_bnd_store gr_input_mem gr_ext_mem gr_dec_mem gr_dmd_regs gr_dmd_buf,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 20
 endif
 # The iteration controller has 2,448 ports, which do not fit two tracks apart around its die
