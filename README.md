@@ -135,8 +135,8 @@ equivalence proofs the rest.
 | setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), 0 of 96,429 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing` |
 | setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), 0 of 188,770 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | layout by unit, both builds | 8 of 31 units laid out with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others not yet laid out again (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
-| netlist of the payload build at one window (143,332 cells, 36 macros), from X in Icarus | control outputs known from the first edge after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 157 s | known after reset, one top-level test passes | `make gate` |
-| netlist of the gateway build at one window (208,006 cells, 32 macros), from X in Icarus | control outputs known from the first edge after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 232 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
+| netlist of the payload build at one window (143,440 cells, 36 macros), from X in Icarus | control outputs known at each of the first four edges after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 78 s | known after reset, one top-level test passes | `make gate` |
+| netlist of the gateway build at one window (199,974 cells, 32 macros), from X in Icarus | control outputs known at each of the first four edges after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 93 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
 | SymbiYosys proofs (permutation, exactly-once writes, stall bound, DMA accounting, dropped input jobs, write responses, QUIESCE drain bound) | 23 of 23 tasks pass, bounded tasks at the depths in `doc/verification.rst`; 831 s wall with `FORMAL_JOBS=2` | every task passes | `make formal` |
 | mutants | 36 of 38 killed, 1 proved equivalent by eqy, 1 waived with its reason | at most two waived | `make mutants` |
@@ -346,9 +346,6 @@ The runs marked missing were ended for time (known issues).
   is past 40,000 cells. The paths between units are covered by the SDC's
   port budgets (30 % of the cycle on each side for setup, the clock-to-Q
   model for hold), not timed.
-- The gate-level runner gained the demodulator's build. The decoder's
-  `make gate` runs use the same runner and were not run again after that
-  change, so their figures are from the runner before it.
 - The payload build's synthesis and setup timing ran on commit f682126.
   No RTL of the payload build has changed since, and the SDC's maximum
   delays, which are all that the setup timing uses on an ideal clock, are
