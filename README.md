@@ -442,7 +442,7 @@ the netlist of the two-carrier build in Icarus.
 | coded FER, rate 1/2, N = 424, QPSK, against ideally synchronized soft values | ideal receiver 1 % at 1.52 dB, demodulator above 1 % up to 5.0 dB (FER 0.477 at 2.0 dB, 0.037 at 5.0 dB; gap more than 3.48 dB) | within 0.5 dB | `make accuracy-demod` |
 | synthesis of `gr_tdma_demod`, 16 carriers, hierarchical | 1,106,744 cells (32 SRAM macros), 17.61 mm2, 55,894 flops; 34 min wall on a loaded machine, 3.9 GB peak | none stated | `make area TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
 | setup slack before placement, slow corner | +3.12 ns worst (correlator of the acquisition), 0 of 65,390 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_tdma_demod FLOW_RESULTS=build/flow/gr_tdma_demod/results/ihp-sg13g2/gr_tdma_demod/area` |
-| netlist of the two-carrier build with a 16-bit counter (916,008 cells, 10 macros), from X in Icarus | control outputs (PREADY, PSLVERR, irq, both TREADY and TVALID) known at every edge after reset; one QPSK burst (32 preamble and 32 data symbols) demodulated as the model predicts, status, 8 beats and counters; 2,443 cycles in 542 s | known after reset, one top-level test passes | `make gate TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
+| netlist of the two-carrier build with a 16-bit counter (916,008 cells, 10 macros), from X in Icarus | control outputs (PREADY, PSLVERR, irq, both TREADY and TVALID) known at each of the first four edges after reset; one QPSK burst (32 preamble and 32 data symbols) demodulated as the model predicts, status, 8 beats and counters; 2,443 cycles in 542 s | known after reset, one top-level test passes | `make gate TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
 | line and branch coverage of `rtl/demod` | 98.0 % lines, 97.0 % branches, 8 of 8 cover points | 90 % lines and branches | `make coverage` |
 | mutants, the demodulator's own table of 30 rows (`dv/demod/mutants/table.csv`, deliberate test bugs) | 27 killed, 2 equivalent (DM19 proved by eqy, DM24 proved by eqy at 16 carriers only), 1 waived with its reason (DM17) | at most two waived | `make mutants` |
 | SymbiYosys proofs of the demodulator: tracker scheduler spacing, starts and progress at 3 carriers; demapper order, beats, one TLAST and one close a burst at 2 carriers with free symbol values and LLR scales; plan status order, one status an entry, start of the oldest entry, one close a start, at two carriers of two entries | 6 of 6 tasks pass: spacing unbounded (abc pdr), demapper order bounded at depth 16, plan order bounded at depth 22, three cover tasks | every task passes | `make formal` (suites `dmd_sched`, `dmd_demap`, `dmd_plan`) |
