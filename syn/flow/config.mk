@@ -52,10 +52,9 @@ export GR_FLOW_DIR
 # Floorplan, placement and timing repair
 export CORE_UTILIZATION ?= 40
 # Units that are mostly macros: at 40 % the boundary store's macros are wider than its die,
-# and macro placement finds no tiling for the memories' banks. The demodulator's register file
-# holds its status FIFO in four RM_IHPSG13_2P_256x32 macros (703 um by 137 um), whose pins
-# overflowed global routing at 40 %, and the ring buffer is mostly its two-port macros.
-ifneq ($(filter gr_bnd_store gr_input_mem gr_ext_mem gr_dec_mem gr_dmd_regs gr_dmd_buf,$(DESIGN_NAME)),)
+# and macro placement finds no tiling for the memories' banks. The demodulator's ring buffer is
+# mostly its two-port macros.
+ifneq ($(filter gr_bnd_store gr_input_mem gr_ext_mem gr_dec_mem gr_dmd_buf,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 20
 endif
 # The iteration controller has 2,448 ports, which do not fit two tracks apart around its die
@@ -65,13 +64,27 @@ export CORE_UTILIZATION = 30
 endif
 # The sequencer's eight RM_IHPSG13_1P_64x64 macros are 784 um wide with every pin on the long
 # edge. The macro placer stacks them in one column, whose channels cannot carry the nets, so a
-# script places them in two columns of four with every pin edge on a logic channel, in a die
-# sized for it (channels of 71 um at the core edges and 142 um in the middle, vertical gaps of
-# 55 um beside each column and 110 um between them).
+# script (macros_columns.tcl) places them in two columns of four with every pin edge on a logic
+# channel, in a die sized for it (channels of 71 um at the core edges and 142 um in the middle,
+# vertical gaps of 55 um beside each column and 110 um between them).
 ifeq ($(DESIGN_NAME),gr_siso_ctrl)
 export DIE_AREA = 0 0 1823.52 574.56
 export CORE_AREA = 17.28 17.01 1806.24 557.55
-export MACRO_PLACEMENT_TCL = $(GR_FLOW_DIR)/macros_two_columns.tcl
+export MACRO_PLACEMENT_TCL = $(GR_FLOW_DIR)/macros_columns.tcl
+export GR_MACRO_COLUMNS = 2
+export CORE_UTILIZATION =
+endif
+# The demodulator's register file holds its status FIFO in four RM_IHPSG13_2P_256x32 macros
+# (703 um by 137 um, 375 pins on one long edge). Placed by the macro placer at 40 %, their pins
+# overflowed global routing; at 20 % the die grew to 1.7 mm a side, the APB read path from PADDR
+# to PRDATA failed setup and antenna repair congested it. The same script places them in one
+# column of two back-to-back pairs, with 80 um gaps beside the column and channels of 104 um at
+# the core edges and 209 um in the middle, in a die of 0.9 mm2.
+ifeq ($(DESIGN_NAME),gr_dmd_regs)
+export DIE_AREA = 0 0 897.60 1001.70
+export CORE_AREA = 17.28 17.01 880.32 984.69
+export MACRO_PLACEMENT_TCL = $(GR_FLOW_DIR)/macros_columns.tcl
+export GR_MACRO_COLUMNS = 1
 export CORE_UTILIZATION =
 endif
 # The recursion processors and the DMA slot table are dense meshes of multiplexers and adders,

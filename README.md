@@ -211,7 +211,7 @@ under `syn/flow/`:
 - The units that are mostly macros run at 20 % utilization, `gr_iter_ctrl`
   (2,448 ports) at 30 %, and `gr_fwd_proc`, `gr_bwd_proc` and
   `gr_dma_slots` at 30 % with a placement density of 0.45.
-- `gr_siso_ctrl` has a fixed die, and `syn/flow/macros_two_columns.tcl`
+- `gr_siso_ctrl` has a fixed die, and `syn/flow/macros_columns.tcl`
   places its eight RM_IHPSG13_1P_64x64 macros in two columns of four, back
   to back in pairs, so that every pin edge faces one of three logic
   channels and no macro sits at the die edge. Vertical gaps of 55 um beside
