@@ -74,19 +74,6 @@ export MACRO_PLACEMENT_TCL = $(GR_FLOW_DIR)/macros_columns.tcl
 export GR_MACRO_COLUMNS = 2
 export CORE_UTILIZATION =
 endif
-# The demodulator's register file holds its status FIFO in four RM_IHPSG13_2P_256x32 macros
-# (703 um by 137 um, 375 pins on one long edge). Placed by the macro placer at 40 %, their pins
-# overflowed global routing; at 20 % the die grew to 1.7 mm a side, the APB read path from PADDR
-# to PRDATA failed setup and antenna repair congested it. The same script places them in one
-# column of two back-to-back pairs, with 80 um gaps beside the column and channels of 104 um at
-# the core edges and 209 um in the middle, in a die of 0.9 mm2.
-ifeq ($(DESIGN_NAME),gr_dmd_regs)
-export DIE_AREA = 0 0 897.60 1001.70
-export CORE_AREA = 17.28 17.01 880.32 984.69
-export MACRO_PLACEMENT_TCL = $(GR_FLOW_DIR)/macros_columns.tcl
-export GR_MACRO_COLUMNS = 1
-export CORE_UTILIZATION =
-endif
 # The recursion processors and the DMA slot table are dense meshes of multiplexers and adders,
 # whose pins crowd Metal2 and Metal3. Detailed routing started with 5,756 to 17,260 violations
 # at 40 % and a placement density of 0.60, so these units get a larger die and spread their cells.
