@@ -134,7 +134,7 @@ equivalence proofs the rest.
 | gateway build, W = 16, synthesis | 1,584,337 cells (261 SRAM macros), 35.86 mm2; 2 h 31 min wall on a loaded machine, 4.6 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), 0 of 96,429 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing` |
 | setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), 0 of 188,770 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
-| layout by unit, both builds | 8 of 31 units laid out with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others not yet laid out again (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
+| layout by unit, both builds | 14 of 31 units pass with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others listed with their best figures (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,440 cells, 36 macros), from X in Icarus | control outputs known at each of the first four edges after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 78 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (199,974 cells, 32 macros), from X in Icarus | control outputs known at each of the first four edges after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 93 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
@@ -229,32 +229,32 @@ the timing repair, area includes the macros, slack is in ns.
 | unit | config | commit | cells | macros | area um2 | setup slow | setup fast | hold slow | hold fast | DRC | open nets | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | gr_siso_ctrl | payload | 362ff8c | 19,850 | 8 | 670,924 | +2.866 | +4.764 | +0.029 | +0.043 | 0 | 0 | pass |
-| gr_bnd_store | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_bnd_store | payload | e91911a | 7,063 | 2 | 194,273 | +0.785 | +3.939 | +0.058 | +0.054 | 0 | 0 | pass |
 | gr_bwd_proc | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_fwd_proc | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_llr | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_ilv_agen | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
-| gr_iter_ctrl | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_ilv_agen | payload | e91911a | 4,154 | 0 | 40,855 | +2.626 | +7.538 | +0.478 | +0.187 | 0 | 0 | pass |
+| gr_iter_ctrl | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_crc_combine | payload | 3c410e7 | 4,160 | 0 | 43,743 | +3.437 | +7.830 | +0.491 | +0.192 | 0 | 0 | pass |
 | gr_ext_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_apb_regs | payload | 3c410e7 | 6,314 | 0 | 92,558 | +1.153 | +4.113 | +0.392 | +0.185 | 0 | 0 | pass |
-| gr_ctx_queue | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_ctx_queue | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_job_setup | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_depuncture | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_input_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_out_stage | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_out_stage | payload | dbba793 | 8,218 | 0 | 125,627 | +2.130 | +7.345 | +0.394 | +0.148 | 0 | 0 | pass |
 | gr_encoder | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_apb_regs | gateway | 3c410e7 | 6,942 | 0 | 102,067 | +1.019 | +4.039 | +0.394 | +0.180 | 0 | 0 | pass |
 | gr_job_setup | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_depuncture | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_input_mem | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_iter_ctrl | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_crc_combine | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
-| gr_dec_mem | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_out_stage | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_crc_combine | gateway | e91911a | 5,048 | 0 | 50,925 | +3.575 | +7.891 | +0.510 | +0.191 | 0 | 0 | pass |
+| gr_dec_mem | gateway | dbba793 | 4,570 | 16 | 964,314 | +5.687 | +8.636 | +0.415 | +0.164 | 0 | 0 | pass |
+| gr_out_stage | gateway | dbba793 | 8,218 | 0 | 125,627 | +2.130 | +7.345 | +0.394 | +0.148 | 0 | 0 | pass |
 | gr_dma_desc | gateway | 3c410e7 | 3,108 | 0 | 47,360 | +4.189 | +5.285 | +0.403 | +0.189 | 0 | 0 | pass |
-| gr_dma_rd | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_dma_wr | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dma_rd | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
+| gr_dma_wr | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_dma_status | gateway | 3c410e7 | 2,740 | 0 | 43,992 | +5.319 | +5.714 | +0.379 | +0.184 | 0 | 0 | pass |
 | gr_dma_slots | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_dma_rd_port | gateway | 3c410e7 | 390 | 0 | 3,941 | +4.065 | +5.239 | +0.419 | +0.188 | 0 | 0 | pass |
@@ -262,43 +262,62 @@ the timing repair, area includes the macros, slack is in ns.
 | gr_dmd_regs | demod |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_dmd_plan | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_dmd_mf | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_dmd_buf | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_buf | demod |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_dmd_acq_corr | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_dmd_acq_peak | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_acq_peak | demod |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_dmd_acq_est | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_dmd_acq_noise | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_acq_noise | demod | e91911a | 7,012 | 0 | 91,504 | +4.106 | +8.097 | +0.379 | +0.183 | 0 | 0 | pass |
 | gr_dmd_track_sched | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_dmd_track_interp | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_dmd_track_nco | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_dmd_track_timing | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_dmd_track_nco | demod | dbba793 | 1,458 | 0 | 13,488 | +4.559 | +8.281 | +0.694 | +0.313 | 0 | 0 | pass |
+| gr_dmd_track_timing | demod |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_dmd_track_carrier | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_dmd_demap | demod |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
+| gr_dmd_demap | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 
-Eight units pass with the current flow (`make pnr-report`, which fails while
-any unit of the three lists lacks a clean layout). `gr_siso_ctrl` ran on
-commit 362ff8c, whose RTL is that of 3c410e7, and ends with hold slack of
-+0.029 ns and +0.043 ns, positive but below the flow's 0.2 ns repair margin.
-The runs marked missing were ended for time (known issues).
+Fourteen of the decoder's 31 units and two of the demodulator's 14 pass with
+the current flow (`make pnr-report`, which fails while any unit of the three
+lists lacks a clean layout). The decoder's RTL is the same at every commit of
+the table (3c410e7 to dbba793), and so is the flow's configuration for each
+unit that passes. `gr_siso_ctrl` ran on commit 362ff8c with the macro script
+before its generalization to one or two columns; for its eight macros the
+generalized script computes the same positions (by reading its arithmetic, not
+by a new run). Units marked missing were ended for time, or stopped on a
+figure that detailed routing cannot mend (`gr_dmd_regs` in global routing,
+`gr_dmd_track_timing` on its setup slack after global routing); the known
+issues of each block give their best figures. `gr_out_stage` reads its configuration only in an assertion, so its netlist
+and figures are the same in both configurations.
 
 ## Known issues
 
-- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 8 pass with the
+- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 14 pass with the
   current flow (Layout table), so `make pnr` meets the release
-  requirement for those only, and `make pnr-report` fails on the others for
-  want of a layout. Detailed routing on a machine shared with syntheses
-  and simulations took 25 minutes to two hours a unit even for units of
-  400 to 6,300 cells, so the remaining units were not reached.
-- `gr_out_stage` passed with the current flow on commit 0a375b6 (8,218
-  cells, +2.130 ns and +0.148 ns at the fast corner), but that run's
-  reports are not on this machine, so the table does not list it.
-- These units had two earlier attempts or more and have not been laid out
-  with the current flow. Their best figures come from the flow before the
-  port model and power grid changed, so they name no current layout:
+  requirement for those only, and `make pnr-report` fails on the others.
+  Every unit below has had two attempts or more and is listed with its best
+  figures. Routing is slow on this flow: pin access alone takes 0.5 s to
+  0.8 s of CPU time a unique instance (about 10 minutes for a unit of
+  4,000 cells, once in global and once in detailed routing), and units of
+  1,400 to 8,200 cells took 32 to 95 minutes each with one or two threads on
+  a machine that ran four or five layouts and the CI beside them.
+- Ended in detailed routing for time, with their figures after global
+  routing (`make pnr-report PNR_STAGE=grt`):
+  - `gr_dma_rd` (gateway, commit e91911a): 32,910 cells, no overflow,
+    +3.574 ns and +5.571 ns setup, +0.423 ns and +0.206 ns hold; 14,434
+    violations after the first pass of detailed routing, which took 51
+    minutes of CPU time.
+  - `gr_dma_wr` (gateway, commit e91911a): 35,239 cells, no overflow,
+    +3.249 ns and +5.514 ns setup, +0.465 ns and +0.200 ns hold; ended in
+    the first pass.
+  - `gr_ctx_queue` (payload, commit dbba793): 8,725 cells and 5 macros, no
+    overflow, +1.034 ns and +3.967 ns setup, +0.222 ns and +0.190 ns hold;
+    1,938 violations after the third pass of detailed routing.
+- `gr_iter_ctrl` (payload) was ended in global routing for time. It and the
+  units below were not laid out with the current flow, and their best
+  figures come from the flow before the port model and power grid changed,
+  so they name no current layout:
   - `gr_fwd_proc`: +3.525 ns setup and +0.205 ns hold after global
     routing, 17,260 violations after the first pass of detailed routing.
   - `gr_bwd_proc`: +2.021 ns and +0.204 ns, 9,083 violations after the
-    second pass. A run with the current settings was stopped in clock tree
-    synthesis to keep the machine's load within its cores.
+    second pass.
   - `gr_dma_slots`: +1.465 ns and +0.210 ns, 5,756 violations after the
     third pass. A run to global routing on the RTL before the slot table
     change showed no overflow, with Metal2 and Metal3 at 24 % and 26 % and
@@ -312,21 +331,16 @@ The runs marked missing were ended for time (known issues).
   - `gr_depuncture`: +1.822 ns and +0.200 ns after global routing with
     pins one track apart. With pins two tracks apart it stopped at the
     resizer's 20 % buffer limit.
-  - `gr_dma_wr`: +2.308 ns and +0.215 ns after global routing with pins
-    one track apart.
-  - `gr_llr`, `gr_bnd_store`, `gr_ilv_agen` and `gr_job_setup` routed
-    clean with the flow before the change (commit f682126), with fast-corner
-    hold slack of +0.017 ns to +0.174 ns.
-- Never laid out: `gr_ext_mem`, `gr_ctx_queue`, `gr_input_mem`,
-  `gr_dec_mem`, `gr_dma_rd` (whose RTL changed after its last layout) and
-  the gateway configuration of the other shared units not in the table.
-- `gr_siso_ctrl` passes with thin hold slack (+0.029 ns and +0.043 ns),
-  below the 0.2 ns the resizer repairs to at placement. Detailed routing
-  needed seven passes (6,961 violations after the first) and 92 minutes.
-- `gr_bwd_proc` (stopped in clock tree synthesis), `gr_ilv_agen` (in
-  detailed routing) and `gr_crc_combine` in the gateway configuration (in
-  detailed routing) were ended for time. `gr_ilv_agen` had +1.712 ns and
-  +6.967 ns setup, +0.520 ns and +0.209 ns hold after global routing.
+  - `gr_llr` and `gr_job_setup` routed clean with the flow before the
+    change (commit f682126), with fast-corner hold slack between +0.017 ns
+    and +0.174 ns.
+  - Never laid out: `gr_ext_mem`, `gr_input_mem`, and the gateway
+    configuration of `gr_job_setup`, `gr_depuncture`, `gr_input_mem` and
+    `gr_iter_ctrl`.
+- `gr_siso_ctrl` and `gr_bnd_store` pass with thin hold slack (+0.029 ns
+  and +0.043 ns, +0.058 ns and +0.054 ns), below the 0.2 ns the resizer
+  repairs to at placement. Detailed routing of `gr_siso_ctrl` needed seven
+  passes (6,961 violations after the first) and 92 minutes.
 - The port delays count from the clock at the first flop that the SDC
   finds in the unit. Its insertion delay differs from that of the other
   flops by the skew of the unit's own tree (0.27 ns to 0.38 ns at the fast
@@ -443,6 +457,7 @@ the netlist of the two-carrier build in Icarus.
 | synthesis of `gr_tdma_demod`, 16 carriers, hierarchical | 1,106,744 cells (32 SRAM macros), 17.61 mm2, 55,894 flops; 34 min wall on a loaded machine, 3.9 GB peak | none stated | `make area TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
 | setup slack before placement, slow corner | +3.12 ns worst (correlator of the acquisition), 0 of 65,390 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_tdma_demod FLOW_RESULTS=build/flow/gr_tdma_demod/results/ihp-sg13g2/gr_tdma_demod/area` |
 | netlist of the two-carrier build with a 16-bit counter (916,008 cells, 10 macros), from X in Icarus | control outputs (PREADY, PSLVERR, irq, both TREADY and TVALID) known at each of the first four edges after reset; one QPSK burst (32 preamble and 32 data symbols) demodulated as the model predicts, status, 8 beats and counters; 2,443 cycles in 542 s | known after reset, one top-level test passes | `make gate TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
+| layout by unit, 14 units of `PNR_DEMOD_UNITS` | 2 of 14 pass (every net routed, no DRC violation, positive setup and hold slack at both corners); the others listed with their best figures (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | line and branch coverage of `rtl/demod` | 98.0 % lines, 97.0 % branches, 8 of 8 cover points | 90 % lines and branches | `make coverage` |
 | mutants, the demodulator's own table of 30 rows (`dv/demod/mutants/table.csv`, deliberate test bugs) | 27 killed, 2 equivalent (DM19 proved by eqy, DM24 proved by eqy at 16 carriers only), 1 waived with its reason (DM17) | at most two waived | `make mutants` |
 | SymbiYosys proofs of the demodulator: tracker scheduler spacing, starts and progress at 3 carriers; demapper order, beats, one TLAST and one close a burst at 2 carriers with free symbol values and LLR scales; plan status order, one status an entry, start of the oldest entry, one close a start, at two carriers of two entries | 6 of 6 tasks pass: spacing unbounded (abc pdr), demapper order bounded at depth 16, plan order bounded at depth 22, three cover tasks | every task passes | `make formal` (suites `dmd_sched`, `dmd_demap`, `dmd_plan`) |
@@ -490,15 +505,46 @@ loss-budget-demod` at 100 frames a point.
   nearly doubles the engine (273,052 generic cells against 150,016 before;
   609,100 cells and 6.12 mm2 in the flow's synthesis of the whole
   demodulator).
-- Every demodulator unit is still to be laid out. `gr_dmd_regs` stopped in
-  global routing with an overflow of 77 to 126 over the pin edges of its
-  status FIFO's four RM_IHPSG13_2P_256x32 macros, only 6 of whose 368 pins
-  the macro placer could align to the track grid (after clock tree
-  synthesis +0.088 ns setup at the slow corner, on the APB read path from
-  `paddr_i` to `prdata_o`). `gr_dmd_demap` passed global routing with no
-  overflow (+2.569 ns and +4.605 ns setup, +0.371 ns and +0.202 ns hold)
-  and was ended in detailed routing. The matched filter (140,938 cells at
-  two carriers), the correlator (219,786 cells before the metric change),
-  the estimator (89,104 cells) and the interpolator (74,815 cells) stay
-  past 40,000 cells even at the small build, so each needs an RTL split
-  before it can be laid out alone.
+- Of the 14 units of `PNR_DEMOD_UNITS`, two pass (`gr_dmd_acq_noise` and
+  `gr_dmd_track_nco`, Layout table) after the second attempt at the
+  demodulator's layout. The others, with their best figures:
+  - `gr_dmd_regs`, three floorplans. With the macro placer at 40 % global
+    routing overflowed by 77 to 126 over the pin edges of the status
+    FIFO's four RM_IHPSG13_2P_256x32 macros (all pins on one long edge,
+    only 6 of 368 aligned to the track grid), with +0.088 ns
+    setup after clock tree synthesis on the APB read path from `paddr_i`
+    to `prdata_o`. At 20 % the first global route had no overflow, but the
+    die grew to 1.69 mm a side, the read path failed setup by 0.110 ns
+    after repair, and the antenna repair's jumpers and 258 diodes congested
+    the incremental route. In one column of two back-to-back pairs
+    (`syn/flow/macros_columns.tcl` with one column, a die of 0.9 mm2) the
+    overflow was 974: the macros obstruct Metal1 to Metal4 (their LEF), so
+    with Metal5 as the top routing layer no vertical wire crosses them and
+    every vertical net takes the two side gaps. The configuration is back on the
+    macro placer at 40 %. Not tried: a registered read (one APB wait state,
+    a change of the interface) or another arrangement of the status FIFO.
+  - `gr_dmd_track_timing`: -0.834 ns setup at the slow corner after global
+    routing (+3.169 ns at the fast corner, hold +0.475 ns and +0.227 ns),
+    on the path from `mu_i` and `integrator_i` through three saturating
+    adders to `mu_o` and `carry_o`. The SDC gives a path from port to port
+    40 % of the cycle (30 % on each side); in the tracker it runs from
+    pipeline register to pipeline register in the whole cycle, which the
+    demodulator's synthesis timing meets. Laid out alone it needs an output
+    register in the unit (a change of the tracker's pipeline) or a port
+    budget for paths through the unit. Its run was stopped in detailed
+    routing.
+  - `gr_dmd_acq_peak`: 13,350 cells, no overflow, +1.113 ns and +6.748 ns
+    setup, +0.423 ns and +0.200 ns hold after global routing; 4,269
+    violations at 30 % of the first pass of detailed routing, ended for
+    time.
+  - `gr_dmd_demap` (41,291 cells at 16 carriers in the demodulator's
+    synthesis) passed global routing in the first attempt with no overflow
+    (+2.569 ns and +4.605 ns setup, +0.371 ns and +0.202 ns hold) and was
+    ended in detailed routing; not run again. `gr_dmd_buf` was ended in
+    placement for time; `gr_dmd_plan`, `gr_dmd_track_sched` and
+    `gr_dmd_track_carrier` were not reached.
+  - The matched filter (140,938 cells at two carriers), the correlator
+    (484,940 cells in the demodulator's synthesis at 16 carriers), the
+    estimator (99,773) and the interpolator (76,384) stay past 40,000
+    cells even at the small build, so each needs an RTL split before it can
+    be laid out alone. They were not split.
