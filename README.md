@@ -238,7 +238,7 @@ the timing repair, area includes the macros, slack is in ns.
 | gr_crc_combine | payload | 3c410e7 | 4,160 | 0 | 43,743 | +3.437 | +7.830 | +0.491 | +0.192 | 0 | 0 | pass |
 | gr_ext_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_apb_regs | payload | 3c410e7 | 6,314 | 0 | 92,558 | +1.153 | +4.113 | +0.392 | +0.185 | 0 | 0 | pass |
-| gr_ctx_queue | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
+| gr_ctx_queue | payload | dbba793 | 8,749 | 5 | 585,922 | +1.401 | +4.175 | -0.148 | +0.012 | 0 | 0 | FAIL |
 | gr_job_setup | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_depuncture | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_input_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
@@ -283,7 +283,8 @@ before its generalization to one or two columns; for its eight macros the
 generalized script computes the same positions (by reading its arithmetic, not
 by a new run). Units marked missing were ended for time, or stopped on a
 figure that detailed routing cannot mend (`gr_dmd_regs` in global routing,
-`gr_dmd_track_timing` on its setup slack after global routing); the known
+`gr_dmd_track_timing` on its setup slack after global routing), and
+`gr_ctx_queue` routed clean but fails on hold at the slow corner; the known
 issues of each block give their best figures. `gr_out_stage` reads its configuration only in an assertion, so its netlist
 and figures are the same in both configurations.
 
@@ -307,9 +308,13 @@ and figures are the same in both configurations.
   - `gr_dma_wr` (gateway, commit e91911a): 35,239 cells, no overflow,
     +3.249 ns and +5.514 ns setup, +0.465 ns and +0.200 ns hold; ended in
     the first pass.
-  - `gr_ctx_queue` (payload, commit dbba793): 8,725 cells and 5 macros, no
-    overflow, +1.034 ns and +3.967 ns setup, +0.222 ns and +0.190 ns hold;
-    1,938 violations after the third pass of detailed routing.
+- `gr_ctx_queue` (payload, commit dbba793) routed with no DRC violation and
+  no open net, +1.401 ns and +4.175 ns setup, but -0.148 ns hold at the slow
+  corner (+0.012 ns at the fast corner), on input ports into the data pins
+  of its FIFO's RM_IHPSG13_2P_256x32 macros, whose library hold time is
+  0.839 ns at the slow corner. After global routing the hold slack was
+  +0.222 ns and +0.190 ns; what took the margin in routing was not
+  examined, and the unit was not run again.
 - `gr_iter_ctrl` (payload) was ended in global routing for time. It and the
   units below were not laid out with the current flow, and their best
   figures come from the flow before the port model and power grid changed,
