@@ -358,6 +358,12 @@ and figures are the same in both configurations.
   736 on ports that go straight to or from a flop, since the fastest
   clock-to-Q (0.12 ns) is below the margin. The resizer's limit is 40 %
   for every unit.
+- `make formal` runs eight tasks at once, each with a wall-clock limit of
+  900 s (`FORMAL_TASK_LIMIT`). Its longest tasks take about 300 s on a
+  machine shared with one layout, but four of them (two `agen` order tasks
+  and the `jobs` tasks of the DMA reader and writer) passed the limit and
+  failed when ten layout threads ran beside the CI. A limit past is a
+  failure, not a pass, so the CI needs a machine not loaded by layouts.
 - No build has been laid out whole or hierarchically. The glue at the
   levels that hold windows (the window level, 363 cells, `gr_ctc_core`'s own
   boundary exchange and command logic, `gr_ctc_engine`) is not laid out
