@@ -113,8 +113,8 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make accuracy-demod`, `make loss-budget-demod` | accuracy figures and loss budget of the demodulator's bit-exact model, outside CI |
 
 CI (`.ci/run`) runs `make lint elab test formal coverage mutants` over both
-blocks, 67 minutes on 8 cores shared with layouts: the tests 14 minutes, the
-proofs 7, coverage 17, and the mutants of both tables with their
+blocks, 74 minutes on 8 cores shared with one layout: the tests 15 minutes,
+the proofs 9, coverage 22, and the mutants of both tables with their
 equivalence proofs the rest.
 
 ## Measured results
