@@ -8,7 +8,8 @@ FLIST ?= rtl/payload.f
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-gateway lint-demod elab elab-gateway elab-demod accuracy-demod loss-budget-demod test synth synth-timing area pnr pnr-units pnr-report pnr-slack gate accuracy coverage formal mutants format timing-acs
+.PHONY: lint lint-gateway lint-demod lint-ldpc elab elab-gateway elab-demod elab-ldpc accuracy-demod \
+  loss-budget-demod accuracy-ldpc test synth synth-timing area pnr pnr-units pnr-report pnr-slack gate accuracy coverage formal mutants format timing-acs
 
 # The payload build is linted and elaborated at each of these window counts.
 LINT_WINDOWS ?= 1 8
@@ -20,7 +21,7 @@ GATEWAY_WINDOWS ?= 16
 GATEWAY_LINT_TOP = gr_lint_gateway
 GATEWAY_LINT_SOURCES = -f rtl/gateway.f rtl/lint/$(GATEWAY_LINT_TOP).sv
 
-lint: $(addprefix lint-w,$(LINT_WINDOWS)) lint-gateway lint-demod
+lint: $(addprefix lint-w,$(LINT_WINDOWS)) lint-gateway lint-demod lint-ldpc
 
 lint-w%:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt $(LINT_SOURCES) --top-module $(LINT_TOP) -GWindows=$*
@@ -32,7 +33,7 @@ lint-gateway:
 	slang -q -Werror -Wunassigned-variable -Wundriven-port $(GATEWAY_LINT_SOURCES) --top $(GATEWAY_LINT_TOP) \
 	  -G Windows=$(GATEWAY_WINDOWS)
 
-elab: $(addprefix elab-w,$(LINT_WINDOWS)) elab-gateway elab-demod
+elab: $(addprefix elab-w,$(LINT_WINDOWS)) elab-gateway elab-demod elab-ldpc
 
 elab-w%:
 	mkdir -p $(BUILD)/elab
@@ -67,6 +68,26 @@ elab-demod-%:
 	ELAB_TOP=$(DEMOD_LINT_TOP) ELAB_FLIST=rtl/demod/demod.f ELAB_FILES="rtl/demod/lint/$(DEMOD_LINT_TOP).sv" \
 	  ELAB_PARAMS="-G Carriers=$(call demod_carriers,$*) -G CounterWidth=$(call demod_counter,$*)" \
 	  yosys -q -l $(BUILD)/elab/demod_$*.log -c syn/elab.tcl
+
+# The LDPC decoder is linted and elaborated at its full lane count and at a small odd one.
+LDPC_LANES ?= 96 13
+LDPC_LINT_TOP = gr_lint_ldpc
+LDPC_LINT_SOURCES = -f rtl/ldpc/ldpc.f rtl/ldpc/lint/$(LDPC_LINT_TOP).sv
+
+lint-ldpc: $(addprefix lint-ldpc-,$(LDPC_LANES))
+
+lint-ldpc-%:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt rtl/ldpc/lint/waivers.vlt $(LDPC_LINT_SOURCES) \
+	  --top-module $(LDPC_LINT_TOP) -GLanes=$*
+	slang -q -Werror -Wunassigned-variable -Wundriven-port $(LDPC_LINT_SOURCES) --top $(LDPC_LINT_TOP) \
+	  -G Lanes=$*
+
+elab-ldpc: $(addprefix elab-ldpc-,$(LDPC_LANES))
+
+elab-ldpc-%:
+	mkdir -p $(BUILD)/elab
+	ELAB_TOP=$(LDPC_LINT_TOP) ELAB_FLIST=rtl/ldpc/ldpc.f ELAB_FILES="rtl/ldpc/lint/$(LDPC_LINT_TOP).sv" \
+	  ELAB_PARAMS="-G Lanes=$*" yosys -q -l $(BUILD)/elab/ldpc_$*.log -c syn/elab.tcl
 
 test:
 	python3 -m pytest -q -n auto dv
@@ -215,6 +236,12 @@ loss-budget-demod:
 	@test -f dv/demod/model/loss_budget.py || { echo "make $@: dv/demod/model/loss_budget.py is missing"; exit 1; }
 	python3 dv/demod/model/loss_budget.py $(LOSS_BUDGET_DEMOD_ARGS)
 
+# ACCURACY_LDPC_ARGS=--quick gives a short run that judges nothing.
+ACCURACY_LDPC_ARGS ?=
+accuracy-ldpc:
+	@test -f dv/ldpc/model/accuracy.py || { echo "make $@: dv/ldpc/model/accuracy.py is missing"; exit 1; }
+	python3 dv/ldpc/model/accuracy.py $(ACCURACY_LDPC_ARGS)
+
 coverage:
 	$(call hook,$(COVERAGE_SCRIPT))
 
@@ -232,7 +259,7 @@ VERIBLE_FLAGS = --indentation_spaces=2 --wrap_spaces=4 --port_declarations_inden
   --named_port_indentation=indent --column_limit=100
 
 format:
-	verible-verilog-format $(VERIBLE_FLAGS) --inplace rtl/*.sv rtl/demod/*.sv
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace rtl/*.sv rtl/demod/*.sv rtl/ldpc/*.sv
 
 timing-acs:
 	syn/acs/run.sh

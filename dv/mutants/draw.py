@@ -111,6 +111,25 @@ DEMOD_UNIT_TESTS = {
     "gr_dmd_track_timing": "dv/demod/units/test_track.py",
 }
 
+# The LDPC decoder has its own table, seed and ids, drawn over rtl/ldpc.
+LDPC_TABLE = ROOT / "dv/ldpc/mutants/table.csv"
+LDPC_SEED = "glenrock-ldpc-mutants"
+LDPC_JOBS = "dv/ldpc/top/test_ldpc_jobs.py::test_ldpc_jobs[random_codes]"
+LDPC_STREAM = "dv/ldpc/top/test_ldpc_stream.py::test_ldpc_stream[random_traffic]"
+LDPC_UNIT_TESTS = {
+    "gr_ldpc_regs": "dv/ldpc/top/test_ldpc_code.py::test_ldpc_code[registers]",
+    "gr_ldpc_code": "dv/ldpc/top/test_ldpc_code.py::test_ldpc_code[code_rules]",
+    "gr_ldpc_front": LDPC_STREAM,
+    "gr_ldpc_gearbox": LDPC_STREAM,
+    "gr_ldpc_out": "dv/ldpc/top/test_ldpc_jobs.py::test_ldpc_jobs[output_backpressure]",
+    "gr_ldpc_sched": LDPC_JOBS,
+    "gr_ldpc_frame": LDPC_JOBS,
+    "gr_ldpc_core": LDPC_JOBS,
+    "gr_ldpc_mem": LDPC_JOBS,
+    "gr_ldpc_cnu": "dv/ldpc/units/test_cnu.py::test_cnu_lanes8",
+    "gr_ldpc_qsn": "dv/ldpc/units/test_qsn.py::test_qsn_lanes13",
+}
+
 # CLASSIFICATION RULE
 
 # A line is control when it belongs to the condition of an if or case, is a case label,
@@ -628,7 +647,11 @@ def mutate(line, seed, folder):
 def collect(units):
     pools = {"control": [], "datapath": []}
     for unit in sorted(units):
-        folder = ROOT / "rtl" / ("demod" if unit.startswith("gr_dmd_") else "")
+        folder = ROOT / "rtl"
+        if unit.startswith("gr_dmd_"):
+            folder = folder / "demod"
+        elif unit.startswith("gr_ldpc_"):
+            folder = folder / "ldpc"
         for line in candidate_lines(folder / f"{unit}.sv"):
             if applicable(line):
                 pools[line.kind].append(line)
@@ -640,7 +663,7 @@ def main():
     parser.add_argument("--add", type=int, default=0, help="append this many rows to the table")
     parser.add_argument("--units", help="comma-separated units to draw from (default: all)")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
-    parser.add_argument("--block", choices=("decoder", "demodulator"), default="decoder",
+    parser.add_argument("--block", choices=("decoder", "demodulator", "ldpc"), default="decoder",
                         help="the block whose table is drawn")
     args = parser.parse_args()
 
@@ -648,6 +671,8 @@ def main():
     prefix = "M"
     if args.block == "demodulator":
         TABLE, SEED, UNIT_TESTS, prefix = DEMOD_TABLE, DEMOD_SEED, DEMOD_UNIT_TESTS, "DM"
+    elif args.block == "ldpc":
+        TABLE, SEED, UNIT_TESTS, prefix = LDPC_TABLE, LDPC_SEED, LDPC_UNIT_TESTS, "LM"
     units = sorted(UNIT_TESTS)
     if args.units:
         units = [unit.strip() for unit in args.units.split(",") if unit.strip()]
