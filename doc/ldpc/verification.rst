@@ -156,6 +156,28 @@ test_ldpc_scoreboard      planted_faults               the scoreboard fails a ch
                                                        write-back value and column, a missing
                                                        and an extra write-back, a pad bit,
                                                        TKEEP, a status bit and a tag
+test_ldpc_corners         code_counters                33 and 48 closed layers against mb 1 and
+                                                       16, an open layer of 40 entries, each
+                                                       table write on a slot never described,
+                                                       EMPTY, VALID and INVALID
+                          counter_saturation           the four counters preset two below all
+                                                       ones, counted past them, cleared and
+                                                       counted again
+                          every_z                      one job for every Z from 1 to 96 with
+                                                       K = Z, so every length of the last
+                                                       output beat, under fixed TVALID and
+                                                       TREADY patterns
+                          punctured_gearbox            three punctured columns with a whole, a
+                                                       short and a long frame for every Z mod 8
+                          full_queue_head_leaves       a push with the queue full at offsets -2
+                                                       to +4 cycles from the head job's frame
+                                                       start
+                          abort_front_states           abort with four contexts queued behind a
+                                                       waiting head, while the excess of a long
+                                                       frame or an unknown frame drains, and
+                                                       while a short frame is zero-filled
+                          reset_in_access              reset asserted in the access phase of a
+                                                       write, which never completes
 ========================  ===========================  ==========================================
 
 Cover points
@@ -175,7 +197,13 @@ seed or code that misses one fails the test:
 - every framing fault and an illegal context in random traffic
   (random_traffic),
 - a register write and a discard, and a push and a frame start, in one cycle
-  (test_ldpc_same_cycle), and a single switch of outcome along each sweep.
+  (test_ldpc_same_cycle), and a single switch of outcome along each sweep,
+- a refused push with the queue full in the cycle the head job's frame starts
+  (full_queue_head_leaves),
+- an abort while the zero fill of a short frame is in progress
+  (abort_front_states),
+- two early stops counted with CNT_EARLY at the top (counter_saturation),
+- K = Z for every Z from 1 to 96 (every_z).
 
 Performance
 -----------
@@ -200,18 +228,15 @@ taken over whole pairs of frames.
 What is not covered
 -------------------
 
-- Counter saturation, which needs 2^32 events.
-- A push to a full queue in the cycle the queue's head leaves it, because
-  that cycle cannot be found from the ports.
-- An APB access in progress when reset asserts.
-- An abort during a code-table load. The specification does not say what it
-  does to the table, and we assume nothing.
+- Counter saturation from the ports, which needs 2^32 events. The test
+  ``counter_saturation`` loads the counters two below all ones through the
+  simulator and counts past the top from there.
+- An abort during a code-table load. The interface specification says that
+  an abort does not touch the code table, and no test checks it.
+- An abort while a start-of-frame beat is held for the head job. The
+  specification does not say whether the rest of that frame counts as
+  discarded, and no test checks it.
 - The cycle in which ``irq_o`` follows IRQ_STATUS. The tests read it two
   cycles after the event.
 - Builds other than 96 lanes at the top level.
 - Decoding accuracy, which ``make accuracy-ldpc`` measures on the model.
-
-Two readings of the interface specification are assumed by the tests. The
-excess of an INPUT_LONG frame is not counted in CNT_DISCARDED, because it
-belongs to a frame in progress. Every bit of the last output beat past bK-1
-is zero, including the bytes that TKEEP leaves out.

@@ -1,8 +1,6 @@
 rtl/ldpc/gr_ldpc_pkg.sv
-rtl/gr_ram_1p.sv
 rtl/gr_ram_2p.sv
 rtl/gr_fifo.sv
-rtl/gr_rr_arb.sv
 rtl/gr_rst_sync.sv
 rtl/ldpc/gr_ldpc_regs.sv
 rtl/ldpc/gr_ldpc_code.sv
