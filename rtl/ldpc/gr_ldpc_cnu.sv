@@ -49,6 +49,16 @@ module gr_ldpc_cnu #(
 
   typedef row_state_t [Lanes-1:0] layer_state_t;
 
+  // Finished row: both candidate magnitudes already scaled and offset
+  typedef struct packed {
+    mag_t      reduced1;
+    mag_t      reduced2;
+    position_t idx;
+    logic      sign;
+  } row_result_t;
+
+  typedef row_result_t [Lanes-1:0] layer_result_t;
+
   // Q FIFO word
   typedef struct packed {
     app_t [Lanes-1:0] q;
@@ -79,6 +89,15 @@ module gr_ldpc_cnu #(
     logic [AppWidth-1:0] absolute;
     absolute = value[AppWidth-1] ? -value : value;
     return (absolute > AppWidth'(MagMax)) ? mag_t'(MagMax) : mag_t'(absolute);
+  endfunction
+
+  function automatic mag_t reduce(mag_t mag, logic [ScaleWidth-1:0] scale,
+                                  logic [OffsetWidth-1:0] offset);
+    logic [ProductWidth-1:0] product;
+    mag_t                    scaled;
+    product = ProductWidth'(mag) * ProductWidth'(scale);
+    scaled  = mag_t'(product >> ScaleShift);
+    return (scaled > mag_t'(offset)) ? scaled - mag_t'(offset) : '0;
   endfunction
 
   function automatic lane_bits_t rows_below(z_t z);
@@ -184,15 +203,17 @@ module gr_ldpc_cnu #(
 
   // The state is queued from the running registers one cycle after the layer's last entry, which
   // keeps the minimum update out of the queue's input path and gives the Q FIFO the three
-  // cycles it needs to bring an entry out of its RAM.
-  logic                           finish_q;
-  logic                           state_push;
-  logic                           state_pop;
-  layer_state_t [LayerStates-1:0] states_q;
-  state_ptr_t                     state_wr_ptr_q;
-  state_ptr_t                     state_rd_ptr_q;
-  state_level_t                   state_level_q;
-  layer_state_t                   state_head;
+  // cycles it needs to bring an entry out of its RAM. Scale and offset are applied here, once a
+  // layer, because the write phase has no time left for the multiply.
+  logic                            finish_q;
+  logic                            state_push;
+  logic                            state_pop;
+  layer_result_t [LayerStates-1:0] states_q;
+  layer_result_t                   finished;
+  state_ptr_t                      state_wr_ptr_q;
+  state_ptr_t                      state_rd_ptr_q;
+  state_level_t                    state_level_q;
+  layer_result_t                   state_head;
 
   function automatic state_ptr_t next_state_ptr(state_ptr_t ptr);
     return (ptr == state_ptr_t'(LayerStates - 1)) ? '0 : ptr + 1'b1;
@@ -217,8 +238,20 @@ module gr_ldpc_cnu #(
     end
   end
 
+  // The layer's last tag is still in the parity register in this cycle.
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      finished[lane].reduced1 =
+          reduce(running_q[lane].min1, parity_tag_q.scale, parity_tag_q.offset);
+      finished[lane].reduced2 =
+          reduce(running_q[lane].min2, parity_tag_q.scale, parity_tag_q.offset);
+      finished[lane].idx = running_q[lane].idx;
+      finished[lane].sign = running_q[lane].sign;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (state_push) states_q[state_wr_ptr_q] <= running_q;
+    if (state_push) states_q[state_wr_ptr_q] <= finished;
   end
 
   // WRITE PHASE
@@ -235,17 +268,11 @@ module gr_ldpc_cnu #(
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      mag_t                    mag;
-      logic [ProductWidth-1:0] product;
-      mag_t                    scaled;
-      mag_t                    reduced;
-      logic                    negative;
+      mag_t reduced;
+      logic negative;
 
-      mag = (q_head.tag.position == state_head[lane].idx) ? state_head[lane].min2 :
-          state_head[lane].min1;
-      product = ProductWidth'(mag) * ProductWidth'(q_head.tag.scale);
-      scaled = mag_t'(product >> ScaleShift);
-      reduced = (scaled > mag_t'(q_head.tag.offset)) ? scaled - mag_t'(q_head.tag.offset) : '0;
+      reduced = (q_head.tag.position == state_head[lane].idx) ? state_head[lane].reduced2 :
+          state_head[lane].reduced1;
       negative = state_head[lane].sign ^ q_head.q[lane][AppWidth-1];
 
       new_msg[lane] = negative ? -msg_t'(reduced) : msg_t'(reduced);
