@@ -199,7 +199,9 @@ bits     field            meaning
 =======  ===============  ===================================================
 
 A job with CONFIG_ERROR, ABORTED or INPUT_MISSING sends no output beat and
-reports 0 iterations. When the status FIFO is full the output stage waits,
+reports 0 iterations. An ABORTED job reports no other error bit. A legal job
+waiting at the head of the queue for its frame still counts in the queue
+level. When the status FIFO is full the output stage waits,
 so no status is ever lost.
 
 Soft input stream

@@ -229,16 +229,17 @@ magnitude, updates the layer's min1, min2, idx and sign product, and adds
 the sign of the value read into the row parity. Q, the read signs and the
 tag are pushed into the Q FIFO (``gr_fifo``, ``CFG.qfifo_depth`` entries, a
 two-port RAM at the full build). One cycle after the layer's last entry the
-parity flag is output and the running state is copied into the queue of
-finished layers (``CFG.layer_states`` entries, in flops). The write phase
-runs whenever that queue holds a layer. It pops one Q FIFO entry a cycle,
-forms R_new and A_new and registers them with the changed flag, and the
-entry that closes the layer releases its state. With the write phase idle, a
-layer's first ``wr_valid_o`` comes 3 cycles after the ``rd_valid_i`` of its
-last entry. The state is queued one cycle after the last update on purpose,
-because an entry that goes through the FIFO's RAM takes three cycles to reach
-its head, and a layer of two entries behind a backlog would otherwise find
-the FIFO empty.
+parity flag is output, and the running state goes into the queue of finished
+layers (``CFG.layer_states`` entries, in flops) with the scale and offset
+already applied to min1 and min2, which keeps the multiply out of the write
+phase. The write phase runs whenever that queue holds a layer. It pops one Q
+FIFO entry a cycle, forms R_new and A_new and registers them with the
+changed flag, and the entry that closes the layer releases its state. With
+the write phase idle, a layer's first ``wr_valid_o`` comes 3 cycles after
+the ``rd_valid_i`` of its last entry. The state is queued one cycle after
+the last update on purpose, because an entry that goes through the FIFO's
+RAM takes three cycles to reach its head, and a layer of two entries behind
+a backlog would otherwise find the FIFO empty.
 
 Front end
 ---------
