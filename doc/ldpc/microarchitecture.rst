@@ -43,7 +43,8 @@ context push (regs to front)      ``push_valid`` is an accepted push. The regist
                                   (``query_tag``), both as they stand at the start of the
                                   cycle.
 code access (regs to code)        ``code_req_valid`` is high in the APB access phase of an
-                                  access to 0x100 .. 0x11C. ``code_rsp`` answers in the same
+                                  aligned access to 0x100 .. 0x11C (writes with
+                                  every strobe set). ``code_rsp`` answers in the same
                                   cycle (read data, PSLVERR).
 job counts                        an accepted push increments the count of its slot. The
                                   output stage decrements it (``use_dec``) in the cycle the
