@@ -22,6 +22,11 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 COVERAGE = os.environ.get("GR_COVERAGE") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/exclusions.vlt")]
 
+# Mutant runs (GR_SOURCE_PATHS=relative) name the sources relative to the build folder. Verilator
+# writes source names into the C++ it generates, so copies of the tree at different places then
+# compile to the same text and share their cached objects.
+RELATIVE_SOURCES = os.environ.get("GR_SOURCE_PATHS") == "relative"
+
 
 def read_flist(flist):
     """Source paths of a file list, one repository-relative path a line."""
@@ -67,17 +72,20 @@ def run(
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not gate_bind.exists() or gate_bind.read_text() != bind_text:
             gate_bind.write_text(bind_text)
+        paths = [
+            *(read_flist(flist) if flist else []),
+            *(ROOT / source for source in sources),
+            ROOT / "dv/common/gr_tb_assert_gate.sv",
+            gate_bind,
+        ]
+        # The runner makes every source absolute, so relative names go in as plain arguments.
+        relative = [os.path.relpath(path, build_dir) for path in paths] if RELATIVE_SOURCES else []
         runner.build(
-            sources=[
-                *(read_flist(flist) if flist else []),
-                *(ROOT / source for source in sources),
-                ROOT / "dv/common/gr_tb_assert_gate.sv",
-                gate_bind,
-            ],
+            sources=[] if RELATIVE_SOURCES else paths,
             hdl_toplevel=toplevel,
             parameters=parameters or {},
             defines=defines or {},
-            build_args=[*BUILD_ARGS, *(COVERAGE_ARGS if COVERAGE else []), *build_args],
+            build_args=[*BUILD_ARGS, *(COVERAGE_ARGS if COVERAGE else []), *build_args, *relative],
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
         )

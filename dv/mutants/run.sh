@@ -2,31 +2,64 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
-# The demodulator's table (MUTANT_TABLE=dv/demod/mutants/table.csv) keeps its waivers beside it
-# and its results in a folder of its own.
-table=${MUTANT_TABLE:-$root/dv/mutants/table.csv}
-case $table in /*) ;; *) table=$root/$table ;; esac
-waivers=$(dirname "$table")/waivers.csv
 out=${MUTANT_OUT:-$root/build/mutants}
 case $out in /*) ;; *) out=$root/$out ;; esac
-flist=${MUTANT_FLIST:-rtl/payload.f}
+
+# BLOCKS
+
+# Name, RTL folder, mutant table and file list of each block. A block whose RTL folder is absent
+# is not part of this tree. A block that is present must have its table and file list, and its
+# waivers stay beside its table.
+blocks=(
+  "decoder rtl dv/mutants/table.csv rtl/payload.f"
+  "demodulator rtl/demod dv/demod/mutants/table.csv rtl/demod/demod.f"
+  "ldpc rtl/ldpc dv/ldpc/mutants/table.csv rtl/ldpc/ldpc.f"
+)
 
 # A hung mutant is stopped by the testbench watchdog, so the wall-clock limit only
 # catches a stuck tool, and a row that reaches it counts as not run.
 jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-1200}
 
-export root table out limit flist
+# Every row builds from the same relative source paths under its own copy and shares one cache,
+# so only the objects that the mutated line changes are compiled again.
+export root out limit
 export TMPDIR=/tmp
-export CCACHE_DIR=$out/ccache
+export CCACHE_DIR=${MUTANT_CCACHE_DIR:-$out/ccache}
+export GR_SOURCE_PATHS=relative
+# A row stops at its first failing cocotb test, because one failure already kills the mutant.
+export COCOTB_MAX_FAILURES=1
 
-test -f "$table" || { echo "mutants: $table is missing"; exit 1; }
 mkdir -p "$out"
+rows=$out/rows.txt
+: > "$rows"
+present=()
+for entry in "${blocks[@]}"; do
+  read -r name folder table flist <<< "$entry"
+  if [ ! -d "$root/$folder" ]; then
+    echo "mutants: $name not in this tree ($folder is absent)"
+    continue
+  fi
+  for file in "$table" "$flist"; do
+    test -f "$root/$file" || { echo "mutants: $name: $file is missing"; exit 1; }
+  done
+  present+=("$entry")
+  python3 - "$root/$table" "$flist" >> "$rows" <<'PY'
+import csv
+import sys
+
+table, flist = sys.argv[1:]
+for row in csv.DictReader(open(table, newline="")):
+    print(row["id"], table, flist, row["test"])
+PY
+done
+duplicates=$(awk '{ print $1 }' "$rows" | sort | uniq -d)
+[ -z "$duplicates" ] || { echo "mutants: row ids in more than one table: $duplicates"; exit 1; }
 
 # ONE ROW
 
 run_row() {
-  local id=$1
+  local id=$1 table=$2
   local dir=$out/$id
   local start=$SECONDS
   rm -rf "$dir"
@@ -35,7 +68,7 @@ run_row() {
 
   # The old text must stand on its line exactly once, or the row is not applied.
   local test
-  if ! test=$(python3 - "$table" "$id" "$dir" <<'EOF'
+  if ! test=$(python3 - "$table" "$id" "$dir" <<'PY'
 import csv
 import sys
 from pathlib import Path
@@ -50,7 +83,7 @@ if index >= len(lines) or lines[index].count(row["old"]) != 1:
 lines[index] = lines[index].replace(row["old"], row["new"])
 path.write_text("\n".join(lines))
 print(row["test"])
-EOF
+PY
   ); then
     echo "not applied" > "$dir/result"
     echo "$id: not applied"
@@ -58,7 +91,7 @@ EOF
   fi
 
   local status=0
-  (cd "$dir" && GR_BUILD_DIR=$dir/build timeout --kill-after=30 "$limit" \
+  (cd "$dir" && GR_BUILD_DIR=$dir/build CCACHE_BASEDIR=$dir timeout --kill-after=30 "$limit" \
     python3 -m pytest -x -q -p no:cacheprovider "$test") > "$dir/pytest.log" 2>&1 || status=$?
 
   # Every simulation folder that was started holds its executable once the build passed.
@@ -66,7 +99,7 @@ EOF
   local built=0
   local missing=0
   local folder
-  for folder in "$dir"/build/sim/*/; do
+  for folder in "$dir"/build/sim/*/ "$dir"/build/top/*/; do
     [ -d "$folder" ] || continue
     if find "$folder" -maxdepth 1 -type f -executable ! -name '*.*' | grep -q .; then
       built=$((built + 1))
@@ -98,7 +131,7 @@ export -f run_row
 
 # eqy compares the unit of the row, original against mutated copy, with the RAMs in flops.
 prove_row() {
-  local id=$1
+  local id=$1 table=$2 flist=$3
   local dir=$out/$id
   local unit
   unit=$(python3 -c 'import csv, sys; print(next(r["file"] for r in csv.DictReader(open(sys.argv[1], newline="")) if r["id"] == sys.argv[2]))' "$table" "$id")
@@ -125,36 +158,60 @@ prove_row() {
 # ALL ROWS, OR THE IDS GIVEN
 
 if [ $# -gt 0 ]; then
+  for id in "$@"; do
+    grep -q "^$id " "$rows" || { echo "mutants: $id: no such row"; exit 1; }
+  done
   ids=("$@")
 else
-  mapfile -t ids < <(python3 -c 'import csv, sys; [print(r["id"]) for r in csv.DictReader(open(sys.argv[1], newline=""))]' "$table")
+  mapfile -t ids < <(awk '{ print $1 }' "$rows")
 fi
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I {} bash -c 'run_row "$1"' _ {}
+
+# Rows start longest first by the time of the last run, and rows of top-level tests ahead of unit
+# rows when there is none, so the pool drains evenly.
+mapfile -t order < <(for id in "${ids[@]}"; do
+  read -r _ _ _ test < <(grep "^$id " "$rows")
+  seconds=$(cat "$out/$id/seconds" 2>/dev/null || true)
+  case $test in */top/*) guess=2 ;; *) guess=1 ;; esac
+  echo "${seconds:-0} $guess $id"
+done | sort -k1,1nr -k2,2nr -s | awk '{ print $3 }')
+for id in "${order[@]}"; do grep "^$id " "$rows" | awk '{ print $1, $2 }'; done |
+  xargs -P "$jobs" -L 1 bash -c 'run_row "$1" "$2"' _
 
 # Survivors listed as equivalent must pass their proof on every run.
-if [ -f "$waivers" ]; then
-  mapfile -t proofs < <(python3 -c 'import csv, sys; [print(r["id"]) for r in csv.DictReader(open(sys.argv[1], newline="")) if r["kind"] == "equivalent"]' "$waivers")
-  for id in "${proofs[@]}"; do
-    [[ " ${ids[*]} " == *" $id "* ]] || continue
-    [ "$(cat "$out/$id/result" 2>/dev/null)" = "survived" ] || continue
-    if prove_row "$id"; then
-      echo "equivalent" > "$out/$id/proof"
-      echo "$id: equivalent (eqy)"
-    else
-      echo "not proved" > "$out/$id/proof"
-      echo "$id: no equivalence proof, see $out/$id/eqy/eqy.log"
-    fi
+status=0
+for entry in "${present[@]}"; do
+  read -r name folder table flist <<< "$entry"
+  waivers=$root/$(dirname "$table")/waivers.csv
+  mapfile -t block_ids < <(awk -v table="$root/$table" '$2 == table { print $1 }' "$rows")
+  selected=()
+  for id in "${block_ids[@]}"; do
+    [[ " ${ids[*]} " == *" $id "* ]] && selected+=("$id")
   done
-fi
+  ((${#selected[@]})) || continue
 
-# SUMMARY
+  if [ -f "$waivers" ]; then
+    mapfile -t proofs < <(python3 -c 'import csv, sys; [print(r["id"]) for r in csv.DictReader(open(sys.argv[1], newline="")) if r["kind"] == "equivalent"]' "$waivers")
+    for id in "${proofs[@]}"; do
+      [[ " ${selected[*]} " == *" $id "* ]] || continue
+      [ "$(cat "$out/$id/result" 2>/dev/null)" = "survived" ] || continue
+      if prove_row "$id" "$root/$table" "$flist"; then
+        echo "equivalent" > "$out/$id/proof"
+        echo "$id: equivalent (eqy)"
+      else
+        echo "not proved" > "$out/$id/proof"
+        echo "$id: no equivalence proof, see $out/$id/eqy/eqy.log"
+      fi
+    done
+  fi
 
-python3 - "$table" "$waivers" "$out" "${ids[@]}" <<'EOF'
+  # SUMMARY
+
+  python3 - "$name" "$root/$table" "$waivers" "$out" "${selected[@]}" <<'PY' || status=1
 import csv
 import sys
 from pathlib import Path
 
-table, waivers, out, *ids = sys.argv[1:]
+name, table, waivers, out, *ids = sys.argv[1:]
 rows = {row["id"]: row for row in csv.DictReader(open(table, newline=""))}
 accepted = {}
 if Path(waivers).exists():
@@ -169,9 +226,6 @@ if len(waived) > 2:
 
 results = []
 for key in ids:
-    if key not in rows:
-        failures.append(f"{key}: no such row")
-        continue
     result_file = Path(out) / key / "result"
     result = result_file.read_text().strip() if result_file.exists() else "not run"
     seconds_file = Path(out) / key / "seconds"
@@ -190,15 +244,18 @@ for key in ids:
     results.append({"id": key, "result": result, "accepted": note, "seconds": seconds,
                     "test": rows[key]["test"]})
 
-with open(Path(out) / "results.csv", "w", newline="") as stream:
+with open(Path(out) / f"results_{name}.csv", "w", newline="") as stream:
     writer = csv.DictWriter(stream, fieldnames=["id", "result", "accepted", "seconds", "test"],
                             lineterminator="\n")
     writer.writeheader()
     writer.writerows(results)
 
 killed = sum(row["result"] == "killed" for row in results)
-print(f"mutants: {killed} of {len(results)} killed, results in {Path(out) / 'results.csv'}")
+print(f"mutants: {name}, {killed} of {len(results)} killed, results in "
+      f"{Path(out) / f'results_{name}.csv'}")
 for failure in failures:
     print(f"mutants: {failure}")
 sys.exit(1 if failures else 0)
-EOF
+PY
+done
+exit $status
