@@ -69,7 +69,7 @@ elab-demod-%:
 	  yosys -q -l $(BUILD)/elab/demod_$*.log -c syn/elab.tcl
 
 test:
-	python3 -m pytest -q -n auto dv
+	python3 -m pytest -q -n auto --dist worksteal dv
 
 FLOW_RESULTS ?= build/flow/$(TOP)/results/ihp-sg13g2/$(TOP)/base
 FLOW_LOGS ?= build/flow/$(TOP)/logs/ihp-sg13g2/$(TOP)/base
@@ -196,7 +196,7 @@ MUTANTS_SCRIPT ?= dv/mutants/run.sh
 
 define hook
 	@test -f $(1) || { echo "make $@: not yet provided ($(1) is missing)"; exit 1; }
-	$(if $(filter %.py,$(1)),python3,bash) $(1)
+	$(if $(filter %.py,$(1)),python3,bash) $(1) $(2)
 endef
 
 accuracy:
@@ -218,14 +218,18 @@ loss-budget-demod:
 coverage:
 	$(call hook,$(COVERAGE_SCRIPT))
 
+# Every test of make test, model tests included, in one pass with coverage on, which passes only
+# when every test passes and the coverage targets are met (CI)
+.PHONY: test-coverage
+test-coverage:
+	$(call hook,$(COVERAGE_SCRIPT),dv)
+
 formal:
 	$(call hook,$(FORMAL_SCRIPT))
 
-# The decoder's table, then the demodulator's with its own file list and results folder
+# The rows of every block's table in one pool
 mutants:
 	$(call hook,$(MUTANTS_SCRIPT))
-	MUTANT_TABLE=dv/demod/mutants/table.csv MUTANT_FLIST=rtl/demod/demod.f MUTANT_OUT=build/mutants_demod \
-	  bash $(MUTANTS_SCRIPT)
 
 VERIBLE_FLAGS = --indentation_spaces=2 --wrap_spaces=4 --port_declarations_indentation=indent \
   --formal_parameters_indentation=indent --named_parameter_indentation=indent \

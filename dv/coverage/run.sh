@@ -15,7 +15,36 @@ for tool in verilator verilator_coverage python3; do
 done
 python3 -c "import xdist" 2>/dev/null || { echo "coverage: pytest-xdist not installed"; exit 1; }
 
-suites=(dv/units dv/top dv/demod/units dv/demod/top)
+# BLOCKS
+
+# Name, RTL folder, test plan and simulation suites of each block. A block whose RTL folder is
+# absent is not part of this tree. A block that is present must have its plan and suites.
+blocks=(
+  "decoder rtl doc/verification.rst dv/units dv/top"
+  "demodulator rtl/demod doc/demod/verification.rst dv/demod/units dv/demod/top"
+  "ldpc rtl/ldpc doc/ldpc/verification.rst dv/ldpc/units dv/ldpc/top"
+)
+
+present=()
+suites=()
+for entry in "${blocks[@]}"; do
+  read -r name folder plan block_suites <<<"$entry"
+  if [ ! -d "$folder" ]; then
+    echo "coverage: $name not in this tree ($folder is absent)"
+    continue
+  fi
+  for path in "$plan" $block_suites; do
+    [ -e "$path" ] || { echo "coverage: $name: $path is missing"; exit 1; }
+  done
+  present+=("$name:$folder:$plan")
+  suites+=($block_suites)
+done
+
+# Arguments replace the simulation suites, so that `run.sh dv` runs every test of make test,
+# model tests included, in the one instrumented pass.
+if (($#)); then
+  suites=("$@")
+fi
 
 # Data files of an earlier run would count towards this one.
 mkdir -p "$OUT"
@@ -25,7 +54,8 @@ rm -rf "$OUT/merged.dat" "$OUT/merged.info" "$OUT/annotated"
 # TESTS
 
 start=$(date +%s)
-python3 -m pytest -q -p no:cacheprovider -n "$JOBS" --dist worksteal "${suites[@]}" 2>&1 | tee "$OUT/pytest.log"
+python3 -m pytest -q -p no:cacheprovider -n "$JOBS" --dist worksteal --durations=25 "${suites[@]}" 2>&1 |
+  tee "$OUT/pytest.log"
 tests_rc=${PIPESTATUS[0]}
 test_seconds=$(($(date +%s) - start))
 
@@ -42,11 +72,11 @@ verilator_coverage --annotate "$OUT/annotated" --annotate-min 1 "$OUT/merged.dat
   exit 1
 
 # The instrumented builds take gigabytes and are not read once the data is merged.
-rm -rf "$OUT/sim"
+rm -rf "$OUT/sim" "$OUT/top"
 
 # REPORT
 
-python3 - "$ROOT" "$OUT" <<'EOF'
+python3 - "$ROOT" "$OUT" "${present[@]}" <<'EOF'
 import fnmatch
 import re
 import sys
@@ -65,9 +95,14 @@ def collapse(text):
     return " ".join(text.split())
 
 
-# Sources by name relative to rtl/: the decoder and the generic wrappers at the top, the
-# demodulator in demod/. Lint wrappers are not part of either block.
-BLOCK_FOLDERS = {"decoder": root / "rtl", "demodulator": root / "rtl" / "demod"}
+# Sources by name relative to rtl/: the decoder and the generic wrappers at the top, every other
+# block in its own folder. Lint wrappers are not part of any block.
+BLOCK_FOLDERS = {}
+PLANS = {}
+for entry in sys.argv[3:]:
+    name, folder, plan = entry.split(":")
+    BLOCK_FOLDERS[name] = root / folder
+    PLANS[name] = plan
 
 
 def rtl_name(path):
@@ -79,7 +114,8 @@ def rtl_name(path):
 
 
 def block_of(name):
-    return "demodulator" if name.startswith("demod/") else "decoder"
+    parent = (root / "rtl" / name).parent
+    return next(block for block, folder in BLOCK_FOLDERS.items() if folder == parent)
 
 
 # Branch arms (every if, else, case item and ?: arm, all but plain blocks) by file, line, column
@@ -203,7 +239,9 @@ print("lowest files: " + ", ".join(f"{name} {100 * rate:.1f}%" for rate, name in
 # counts. The source line is a literal that must occur on exactly one line of the file.
 # Each block's test plan has its own table, whose file names are relative to the block's folder.
 rows = []
-for block, plan_file in (("decoder", "doc/verification.rst"), ("demodulator", "doc/demod/verification.rst")):
+for block, plan_file in PLANS.items():
+    prefix = str(BLOCK_FOLDERS[block].relative_to(root / "rtl")).strip(".")
+    prefix = f"{prefix}/" if prefix else ""
     plan = (root / plan_file).read_text() if (root / plan_file).exists() else ""
     section = re.search(r"\nCover points\n[-~^]{3,}\n(.*?)(?=\n\S[^\n]*\n[-=~^]{3,}\n|\Z)", plan, re.S)
     found = 0
@@ -211,8 +249,8 @@ for block, plan_file in (("decoder", "doc/verification.rst"), ("demodulator", "d
         for row in re.split(r"\n\s*\* - ", section[1])[1:]:
             cells = [collapse(cell) for cell in re.split(r"\n\s+- ", row)]
             if cells[0] != "id":
-                if block == "demodulator" and len(cells) > 2:
-                    cells[2] = "demod/" + cells[2]
+                if len(cells) > 2:
+                    cells[2] = prefix + cells[2]
                 rows.append(cells)
                 found += 1
     if not found:
