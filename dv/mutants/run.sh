@@ -94,7 +94,8 @@ PY
   (cd "$dir" && GR_BUILD_DIR=$dir/build CCACHE_BASEDIR=$dir timeout --kill-after=30 "$limit" \
     python3 -m pytest -x -q -p no:cacheprovider "$test") > "$dir/pytest.log" 2>&1 || status=$?
 
-  # Every simulation folder that was started holds its executable once the build passed.
+  # Every simulation folder that was started holds its executable once the build passed. A row
+  # is killed only by a failing cocotb test or a simulator error, never by a crash of the runner.
   local result
   local built=0
   local missing=0
@@ -113,7 +114,9 @@ PY
     result="build error"
   elif [ "$status" -eq 0 ]; then
     result="survived"
-  elif [ "$built" -gt 0 ] && grep -q -E "^FAILED " "$dir/pytest.log"; then
+  elif [ "$built" -gt 0 ] && grep -q -E "^FAILED " "$dir/pytest.log" &&
+    grep -q -E "cocotb tests failed|cocotb\.regression .* failed|Assertion failed|%(Error|Fatal)" \
+      "$dir/pytest.log"; then
     result="killed"
   else
     result="error"
