@@ -5,8 +5,20 @@ cd "$(dirname "$0")/.."
 ROOT=$PWD
 OUT=$ROOT/build/formal
 JOBS=${FORMAL_JOBS:-$(nproc)}
-TASK_LIMIT=${FORMAL_TASK_LIMIT:-900}  # seconds, a task past it counts as failed
-SUITES=(${FORMAL_SUITES:-agen ext_mem dma_rd dma_wr dmd_sched dmd_demap dmd_plan})
+
+# Each task's own time limit is the timeout option of its .sby file, and a task past it ends in
+# TIMEOUT and fails. This outer limit only stops a hung tool.
+HANG_LIMIT=${FORMAL_HANG_LIMIT:-3600}
+
+# Every suite folder of every block, formal/<suite>/<suite>.sby
+if [ -n "${FORMAL_SUITES:-}" ]; then
+  SUITES=($FORMAL_SUITES)
+else
+  SUITES=()
+  for folder in formal/*/; do
+    SUITES+=("$(basename "$folder")")
+  done
+fi
 
 # Yosys's abc can hang with a long TMPDIR.
 export TMPDIR=/tmp
@@ -38,7 +50,7 @@ rm -f "$OUT"/logs/*.rc
 
 run_task() {
   local suite=$1 task=$2
-  (cd "formal/$suite" && timeout "$TASK_LIMIT" sby -f -d "$OUT/${suite}_$task" "$suite.sby" "$task") \
+  (cd "formal/$suite" && timeout "$HANG_LIMIT" sby -f -d "$OUT/${suite}_$task" "$suite.sby" "$task") \
     >"$OUT/logs/${suite}_$task.log" 2>&1
   echo $? >"$OUT/logs/${suite}_$task.rc"
 }
@@ -54,9 +66,10 @@ wall=$(($(date +%s) - start))
 # REPORT
 
 # sby leaves PASS, FAIL, UNKNOWN, ERROR or TIMEOUT in the task's status file. A task killed by
-# the limit leaves none, and anything but PASS fails the run.
+# the outer limit leaves none, a task without a time limit of its own is not accepted, and
+# anything but PASS fails the run.
 failed=0
-printf '%-8s %-14s %-8s %-34s %s\n' suite task status bound seconds
+printf '%-9s %-14s %-8s %-34s %-7s %s\n' suite task status bound limit seconds
 for suite in "${SUITES[@]}"; do
   for task in $(awk '/^\[/ { section = $1; next } section == "[tasks]" && NF { print $1 }' \
     "formal/$suite/$suite.sby"); do
@@ -65,15 +78,18 @@ for suite in "${SUITES[@]}"; do
     status=$(awk '{ print $1 }' "$dir/status" 2>/dev/null)
     [ "$rc" = 124 ] && status=TIMEOUT
     [ -n "$status" ] || status=NONE
-    [ "$status" = PASS ] && [ "$rc" = 0 ] || failed=$((failed + 1))
 
-    # Mode, depth and engine of the task as sby resolved them
-    read -r mode depth engine < <(awk '
+    # Mode, depth, engine and time limit of the task as sby resolved them
+    read -r mode depth engine limit < <(awk '
       /^\[/ { section = $1; next }
       section == "[options]" && $1 == "mode" { mode = $2 }
       section == "[options]" && $1 == "depth" { depth = $2 }
+      section == "[options]" && $1 == "timeout" { limit = $2 }
       section == "[engines]" && NF && !engine { engine = $1 "_" $2 }
-      END { print mode, (depth ? depth : 20), engine }' "$dir/config.sby" 2>/dev/null)
+      END { print mode, (depth ? depth : 20), engine, (limit ? limit : "none") }' \
+      "$dir/config.sby" 2>/dev/null)
+    [ "${limit:-none}" != none ] || status="$status,NOLIMIT"
+    [ "$status" = PASS ] && [ "$rc" = 0 ] || failed=$((failed + 1))
     case "${mode:-}" in
       bmc) bound="bounded, depth $depth" ;;
       cover) bound="cover, depth $depth" ;;
@@ -83,7 +99,8 @@ for suite in "${SUITES[@]}"; do
     esac
     seconds=$(grep -ho 'Elapsed clock time.*(\([0-9]*\))' "$dir/logfile.txt" 2>/dev/null |
       sed 's/.*(\([0-9]*\))/\1/')
-    printf '%-8s %-14s %-8s %-34s %s\n' "$suite" "$task" "$status" "$bound" "${seconds:--}"
+    printf '%-9s %-14s %-8s %-34s %-7s %s\n' "$suite" "$task" "$status" "$bound" "${limit:-none}" \
+      "${seconds:--}"
   done
 done
 echo "formal: wall time ${wall} s on $JOBS jobs"

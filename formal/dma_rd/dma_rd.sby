@@ -11,6 +11,10 @@ jobs: depth 18
 drain: mode prove
 cover: mode cover
 cover: depth 16
+counts: timeout 300
+jobs: timeout 780
+drain: timeout 300
+cover: timeout 300
 
 [engines]
 counts: abc pdr

@@ -7,6 +7,8 @@ order: mode bmc
 order: depth 16
 cover: mode cover
 cover: depth 14
+order: timeout 480
+cover: timeout 360
 
 [engines]
 order: abc bmc3

@@ -7,6 +7,8 @@ order: mode bmc
 order: depth 22
 cover: mode cover
 cover: depth 40
+order: timeout 360
+cover: timeout 300
 
 [engines]
 order: abc bmc3
