@@ -333,16 +333,58 @@ The DMA harnesses leave some things out:
      - cover, depth 20
      - none
 
+Every task has a wall-clock time limit, the ``timeout`` option of its
+``.sby`` file, and a task past it ends in TIMEOUT and fails. A limit is
+about four times the CPU time of the task and at least 300 s, so that it
+holds on a 2-core machine that runs the proofs beside the simulations. The
+CPU times below were measured with ``make formal`` at two tasks at a time on
+an 8-core machine under a load average of 10 to 25 from other jobs, which
+inflates them. ``agen order_w1_n72`` was stopped by the former common limit
+of 900 s at depth 62 of 76 under that load, so its limit is set well inside
+the CI's limit of 120 minutes rather than from a measured time.
+
+=================  ==========  =============
+task               time limit  CPU time (s)
+=================  ==========  =============
+agen order_w4_n16  300 s       15
+agen order_w4_n20  480 s       110
+agen order_w4_n24  540 s       128
+agen order_w4_n32  420 s       102
+agen order_w1_n40  300 s       61
+agen order_w1_n64  300 s       12
+agen order_w1_n72  3600 s      more than 520
+agen cover_w4_n24  300 s       6
+agen cover_w1_n64  300 s       4
+agen hold          300 s       0
+ext_mem writes     840 s       208
+ext_mem ports      360 s       79
+ext_mem reads      300 s       33
+ext_mem stall      300 s       19
+dma_rd counts      300 s       8
+dma_rd jobs        780 s       182
+dma_rd drain       300 s       11
+dma_rd cover       300 s       2
+dma_wr counts      300 s       55
+dma_wr beats       300 s       1
+dma_wr jobs        660 s       151
+dma_wr drain       300 s       1
+dma_wr cover       300 s       16
+=================  ==========  =============
+
 Coverage
 --------
 
-``make coverage`` runs the unit and top-level tests once more with Verilator
-line and user coverage (``--coverage-line --coverage-user``), merges the
-data of every test with ``verilator_coverage`` and reports each file of
-``rtl/``. Testbench code is not counted. A line counts when any coverage
-point on it was hit in any build. A branch is one arm of an ``if``,
-``else``, ``case`` item or ``?:``, and counts when it was taken in any build
-or instance. The target is 90 % of lines and 90 % of branches over
+``make coverage`` runs the unit and top-level tests with Verilator line and
+user coverage (``--coverage-line --coverage-user``), merges the data of
+every test with ``verilator_coverage`` and reports each file of ``rtl/``. CI
+runs ``make test-coverage`` instead of ``make test`` and ``make coverage``.
+It runs every test of ``make test``, model tests included, once with
+coverage and assertions on, and fails on a failing test as well as on the
+coverage checks below, so the test verdict and the coverage figures come
+from the same simulations. Testbench code is not counted. A line counts when
+any coverage point on it was hit in any build. A branch is one arm of an
+``if``, ``else``, ``case`` item or ``?:``, and counts when it was taken in
+any build or instance. The target is 90 % of lines and 90 % of branches over
 ``rtl/``, and every cover point below must be hit. A miss fails the run.
 
 Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``.
@@ -484,9 +526,10 @@ or when its condition was taken or not taken.
 Runs
 ----
 
-``make formal`` runs every task of the four suites in parallel, one task per
-core unless ``FORMAL_JOBS`` sets fewer, and fails unless every task ends in
-PASS. ``make coverage`` fails on a
+``make formal`` runs every task of the suites under ``formal/`` in parallel,
+one task per core unless ``FORMAL_JOBS`` sets fewer, and fails unless every
+task ends in PASS within its time limit. In CI the proofs run beside the
+simulations, which run at a lower priority. ``make coverage`` fails on a
 failing test, a figure below the target, a missed cover point or an
 exclusion that no longer matches the RTL.
 

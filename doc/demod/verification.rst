@@ -160,6 +160,21 @@ dmd_plan   ``gr_dmd_plan`` with its status path at 2   order: bounded, depth 22 
            falling only with a TLAST close
 =========  ==========================================  ====================================
 
+Every task has a wall-clock time limit, the ``timeout`` option of its
+``.sby`` file, set and measured as for the decoder's tasks (verification
+plan of the decoder, Formal proofs).
+
+=================  ==========  ============
+task               time limit  CPU time (s)
+=================  ==========  ============
+dmd_sched spacing  300 s       6
+dmd_sched cover    300 s       75
+dmd_demap order    480 s       106
+dmd_demap cover    360 s       83
+dmd_plan order     360 s       78
+dmd_plan cover     300 s       25
+=================  ==========  ============
+
 The demapper harness checks the zero lanes with free values but no soft
 value itself (its cover task ties the values off, which only shortens the
 search), and it assumes the plan's rule that a carrier's next burst

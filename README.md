@@ -98,6 +98,7 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make test` | model tests, unit tests and top-level tests on fixed seeds |
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line and branch coverage over the test suite, by block |
+| `make test-coverage` | every test of `make test` in one pass built with coverage, failing on a failing test or a coverage figure below target (CI) |
 | `make mutants` | the decoder's and the demodulator's mutant tables run against their tests |
 | `make accuracy` | accuracy of the bit-exact model against the floating-point decoder |
 | `make timing-acs` | ACS and traceback loops synthesized and timed alone at the slow corner |
@@ -358,12 +359,12 @@ and figures are the same in both configurations.
   736 on ports that go straight to or from a flop, since the fastest
   clock-to-Q (0.12 ns) is below the margin. The resizer's limit is 40 %
   for every unit.
-- `make formal` runs eight tasks at once, each with a wall-clock limit of
-  900 s (`FORMAL_TASK_LIMIT`). Its longest tasks take about 300 s on a
-  machine shared with one layout, but four of them (two `agen` order tasks
-  and the `jobs` tasks of the DMA reader and writer) passed the limit and
-  failed when ten layout threads ran beside the CI. A limit past is a
-  failure, not a pass, so the CI needs a machine not loaded by layouts.
+- Every proof task has a wall-clock limit of its own, 300 s to 840 s and
+  3,600 s for `agen order_w1_n72` (verification plan, Formal proofs), set
+  for a 2-core machine that runs the proofs beside the simulations. A limit
+  past is a failure, not a pass, so a machine loaded by other heavy jobs
+  can still fail the proofs. `agen order_w1_n72` has not been timed alone:
+  under a load average of 25 it reached depth 62 of 76 in 900 s.
 - No build has been laid out whole or hierarchically. The glue at the
   levels that hold windows (the window level, 363 cells, `gr_ctc_core`'s own
   boundary exchange and command logic, `gr_ctc_engine`) is not laid out
