@@ -334,42 +334,42 @@ The DMA harnesses leave some things out:
      - none
 
 Every task has a wall-clock time limit, the ``timeout`` option of its
-``.sby`` file, and a task past it ends in TIMEOUT and fails. A limit is
-about four times the CPU time of the task and at least 300 s, so that it
-holds on a 2-core machine that runs the proofs beside the simulations. The
-CPU times below were measured with ``make formal`` at two tasks at a time on
-an 8-core machine under a load average of 10 to 25 from other jobs, which
-inflates them. ``agen order_w1_n72`` was stopped by the former common limit
-of 900 s at depth 62 of 76 under that load, so its limit is set well inside
-the CI's limit of 120 minutes rather than from a measured time.
+``.sby`` file, and a task past it ends in TIMEOUT and fails. The limit is
+900 s, at least four times the CPU time of the task, so that it holds on a
+2-core machine that runs the proofs beside the simulations.
+``agen order_w1_n72`` has 3,600 s, because it took 1,088 s of wall time for
+its 190 s of CPU time in a CI run under a load average of about 20. The
+other CPU times below were measured with ``make formal`` on an 8-core
+machine under a load average of 10 to 25 from other jobs. Under such a load
+a task can still pass its limit, and the run then fails.
 
-=================  ==========  =============
+=================  ==========  ============
 task               time limit  CPU time (s)
-=================  ==========  =============
-agen order_w4_n16  300 s       15
-agen order_w4_n20  480 s       110
-agen order_w4_n24  540 s       128
-agen order_w4_n32  420 s       102
-agen order_w1_n40  300 s       61
-agen order_w1_n64  300 s       12
-agen order_w1_n72  3600 s      more than 520
-agen cover_w4_n24  300 s       6
-agen cover_w1_n64  300 s       4
-agen hold          300 s       0
-ext_mem writes     840 s       208
-ext_mem ports      360 s       79
-ext_mem reads      300 s       33
-ext_mem stall      300 s       19
-dma_rd counts      300 s       8
-dma_rd jobs        780 s       182
-dma_rd drain       300 s       11
-dma_rd cover       300 s       2
-dma_wr counts      300 s       55
-dma_wr beats       300 s       1
-dma_wr jobs        660 s       151
-dma_wr drain       300 s       1
-dma_wr cover       300 s       16
-=================  ==========  =============
+=================  ==========  ============
+agen order_w4_n16  900 s       15
+agen order_w4_n20  900 s       110
+agen order_w4_n24  900 s       128
+agen order_w4_n32  900 s       102
+agen order_w1_n40  900 s       61
+agen order_w1_n64  900 s       12
+agen order_w1_n72  3600 s      190
+agen cover_w4_n24  900 s       6
+agen cover_w1_n64  900 s       4
+agen hold          900 s       0
+ext_mem writes     900 s       208
+ext_mem ports      900 s       79
+ext_mem reads      900 s       33
+ext_mem stall      900 s       19
+dma_rd counts      900 s       8
+dma_rd jobs        900 s       182
+dma_rd drain       900 s       11
+dma_rd cover       900 s       2
+dma_wr counts      900 s       55
+dma_wr beats       900 s       1
+dma_wr jobs        900 s       151
+dma_wr drain       900 s       1
+dma_wr cover       900 s       16
+=================  ==========  ============
 
 Coverage
 --------

@@ -167,12 +167,12 @@ plan of the decoder, Formal proofs).
 =================  ==========  ============
 task               time limit  CPU time (s)
 =================  ==========  ============
-dmd_sched spacing  300 s       6
-dmd_sched cover    300 s       75
-dmd_demap order    480 s       106
-dmd_demap cover    360 s       83
-dmd_plan order     360 s       78
-dmd_plan cover     300 s       25
+dmd_sched spacing  900 s       6
+dmd_sched cover    900 s       75
+dmd_demap order    900 s       106
+dmd_demap cover    900 s       83
+dmd_plan order     900 s       78
+dmd_plan cover     900 s       25
 =================  ==========  ============
 
 The demapper harness checks the zero lanes with free values but no soft

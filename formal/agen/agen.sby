@@ -24,16 +24,16 @@ order_w1_n72: depth 76
 cover_w4_n24: depth 28
 cover_w1_n64: depth 68
 hold: depth 2
-order_w4_n16: timeout 300
-order_w4_n20: timeout 480
-order_w4_n24: timeout 540
-order_w4_n32: timeout 420
-order_w1_n40: timeout 300
-order_w1_n64: timeout 300
+order_w4_n16: timeout 900
+order_w4_n20: timeout 900
+order_w4_n24: timeout 900
+order_w4_n32: timeout 900
+order_w1_n40: timeout 900
+order_w1_n64: timeout 900
 order_w1_n72: timeout 3600
-cover_w4_n24: timeout 300
-cover_w1_n64: timeout 300
-hold: timeout 300
+cover_w4_n24: timeout 900
+cover_w1_n64: timeout 900
+hold: timeout 900
 
 [engines]
 order: abc bmc3

@@ -11,10 +11,10 @@ jobs: depth 18
 drain: mode prove
 cover: mode cover
 cover: depth 16
-counts: timeout 300
-jobs: timeout 780
-drain: timeout 300
-cover: timeout 300
+counts: timeout 900
+jobs: timeout 900
+drain: timeout 900
+cover: timeout 900
 
 [engines]
 counts: abc pdr

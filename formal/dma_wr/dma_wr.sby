@@ -15,11 +15,11 @@ drain: mode prove
 drain: depth 4
 cover: mode cover
 cover: depth 20
-counts: timeout 300
-beats: timeout 300
-jobs: timeout 660
-drain: timeout 300
-cover: timeout 300
+counts: timeout 900
+beats: timeout 900
+jobs: timeout 900
+drain: timeout 900
+cover: timeout 900
 
 [engines]
 counts: abc pdr

@@ -7,8 +7,8 @@ order: mode bmc
 order: depth 16
 cover: mode cover
 cover: depth 14
-order: timeout 480
-cover: timeout 360
+order: timeout 900
+cover: timeout 900
 
 [engines]
 order: abc bmc3

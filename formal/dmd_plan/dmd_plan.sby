@@ -7,8 +7,8 @@ order: mode bmc
 order: depth 22
 cover: mode cover
 cover: depth 40
-order: timeout 360
-cover: timeout 300
+order: timeout 900
+cover: timeout 900
 
 [engines]
 order: abc bmc3

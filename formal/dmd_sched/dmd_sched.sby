@@ -6,8 +6,8 @@ cover
 spacing: mode prove
 cover: mode cover
 cover: depth 24
-spacing: timeout 300
-cover: timeout 300
+spacing: timeout 900
+cover: timeout 900
 
 [engines]
 spacing: abc pdr

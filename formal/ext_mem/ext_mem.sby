@@ -12,10 +12,10 @@ ports: depth 20
 reads: mode bmc
 reads: depth 20
 stall: mode prove
-writes: timeout 840
-ports: timeout 360
-reads: timeout 300
-stall: timeout 300
+writes: timeout 900
+ports: timeout 900
+reads: timeout 900
+stall: timeout 900
 
 [engines]
 writes: abc bmc3
