@@ -113,10 +113,21 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make lint-demod`, `make elab-demod` | lint and elaboration of the demodulator alone (both are also part of `make lint` and `make elab`) |
 | `make accuracy-demod`, `make loss-budget-demod` | accuracy figures and loss budget of the demodulator's bit-exact model, outside CI |
 
-CI (`.ci/run`) runs `make lint elab test formal coverage mutants` over both
-blocks, 74 minutes on 8 cores shared with one layout: the tests 15 minutes,
-the proofs 9, coverage 22, and the mutants of both tables with their
-equivalence proofs the rest.
+CI (`.ci/run`) runs `make lint`, `make elab`, `make test-coverage` and
+`make mutants` in turn, with `make formal` beside them from the start, over
+every block in the tree, and prints the wall and CPU time of each stage.
+`make test-coverage` is the only simulation pass. Every test of `make test`
+runs once, built with coverage and assertions on, and that run gives both
+the test verdict and the coverage figures. The simulations and mutants run
+at a lower priority than the proofs, whose limits are wall-clock limits.
+The mutant rows of all tables run in one pool and share compiled objects
+through ccache. The last run, on a clean clone at nice 10 on an 8-core
+machine that other jobs kept at a load average of 20 to 28, is no idle
+figure: lint took 18 minutes of wall time for 1.2 minutes of CPU time,
+elaboration 3.5 for 2.3, and the proofs 22 for 19.5, with twelve tasks past
+the limits they had then. The simulation pass had used 73 minutes of CPU
+time in 41 minutes at 80 % of its tests when the run was stopped, so the
+mutants were not run.
 
 ## Measured results
 
