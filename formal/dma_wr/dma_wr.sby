@@ -15,6 +15,11 @@ drain: mode prove
 drain: depth 4
 cover: mode cover
 cover: depth 20
+counts: timeout 900
+beats: timeout 900
+jobs: timeout 900
+drain: timeout 900
+cover: timeout 900
 
 [engines]
 counts: abc pdr

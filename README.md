@@ -98,6 +98,7 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make test` | model tests, unit tests and top-level tests on fixed seeds |
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line and branch coverage over the test suite, by block |
+| `make test-coverage` | every test of `make test` in one pass built with coverage, failing on a failing test or a coverage figure below target (CI) |
 | `make mutants` | the decoder's and the demodulator's mutant tables run against their tests |
 | `make accuracy` | accuracy of the bit-exact model against the floating-point decoder |
 | `make timing-acs` | ACS and traceback loops synthesized and timed alone at the slow corner |
@@ -112,10 +113,21 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make lint-demod`, `make elab-demod` | lint and elaboration of the demodulator alone (both are also part of `make lint` and `make elab`) |
 | `make accuracy-demod`, `make loss-budget-demod` | accuracy figures and loss budget of the demodulator's bit-exact model, outside CI |
 
-CI (`.ci/run`) runs `make lint elab test formal coverage mutants` over both
-blocks, 74 minutes on 8 cores shared with one layout: the tests 15 minutes,
-the proofs 9, coverage 22, and the mutants of both tables with their
-equivalence proofs the rest.
+CI (`.ci/run`) runs `make lint`, `make elab`, `make test-coverage` and
+`make mutants` in turn, with `make formal` beside them from the start, over
+every block in the tree, and prints the wall and CPU time of each stage.
+`make test-coverage` is the only simulation pass. Every test of `make test`
+runs once, built with coverage and assertions on, and that run gives both
+the test verdict and the coverage figures. The simulations and mutants run
+at a lower priority than the proofs, whose limits are wall-clock limits.
+The mutant rows of all tables run in one pool and share compiled objects
+through ccache. The last run, on a clean clone at nice 10 on an 8-core
+machine that other jobs kept at a load average of 20 to 28, is no idle
+figure: lint took 18 minutes of wall time for 1.2 minutes of CPU time,
+elaboration 3.5 for 2.3, and the proofs 22 for 19.5, with twelve tasks past
+the limits they had then. The simulation pass had used 73 minutes of CPU
+time in 41 minutes at 80 % of its tests when the run was stopped, so the
+mutants were not run.
 
 ## Measured results
 
@@ -358,12 +370,13 @@ and figures are the same in both configurations.
   736 on ports that go straight to or from a flop, since the fastest
   clock-to-Q (0.12 ns) is below the margin. The resizer's limit is 40 %
   for every unit.
-- `make formal` runs eight tasks at once, each with a wall-clock limit of
-  900 s (`FORMAL_TASK_LIMIT`). Its longest tasks take about 300 s on a
-  machine shared with one layout, but four of them (two `agen` order tasks
-  and the `jobs` tasks of the DMA reader and writer) passed the limit and
-  failed when ten layout threads ran beside the CI. A limit past is a
-  failure, not a pass, so the CI needs a machine not loaded by layouts.
+- Every proof task has a wall-clock limit of its own, 900 s and 3,600 s
+  for `agen order_w1_n72` (verification plan, Formal proofs), which holds
+  on a 2-core machine that runs the proofs beside the simulations. A limit
+  past is a failure, not a pass, so a machine loaded by other heavy jobs
+  can still fail the proofs. In the last CI run, under a load average of
+  about 20 with the CI at nice 10, twelve tasks passed the shorter limits
+  they had then (300 s to 780 s), and those limits were raised to 900 s.
 - No build has been laid out whole or hierarchically. The glue at the
   levels that hold windows (the window level, 363 cells, `gr_ctc_core`'s own
   boundary exchange and command logic, `gr_ctc_engine`) is not laid out
