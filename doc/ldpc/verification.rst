@@ -183,8 +183,64 @@ test_ldpc_corners         code_counters                33 and 48 closed layers a
 Cover points
 ------------
 
-Each of these is asserted by the test that must reach it, so a change of
-seed or code that misses one fails the test:
+Each cover point in the table is an event in the RTL, read by ``make
+coverage`` from the coverage data of the line that holds the given source
+text, in the same way as the decoder's. It counts when that line was
+executed, or when its condition was taken or not taken. The file names are
+relative to ``rtl/ldpc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 16 30 8
+
+   * - id
+     - event
+     - file
+     - source line
+     - counts when
+   * - LC1
+     - A frame reaches the end of an iteration whose stop test counts and
+       waits for its write-backs.
+     - gr_ldpc_frame.sv
+     - ``if (counts) begin``
+     - taken
+   * - LC2
+     - With early stop set, an iteration fails the stop test and the frame
+       goes on to the next one.
+     - gr_ldpc_frame.sv
+     - ``end else if ((job_q.ctx.early_stop && !fail_q) || last_iteration) begin``
+     - not taken
+   * - LC3
+     - An abort finishes a running frame once its open layer has drained.
+     - gr_ldpc_frame.sv
+     - ``end else if (abort_i && !layer_open_o && drained) begin``
+     - taken
+   * - LC4
+     - A frame's TLAST comes before its last column is complete.
+     - gr_ldpc_gearbox.sv
+     - ``if (beat_used && beat_q.last && !(write && last_col)) ended_q <= 1'b1;``
+     - taken
+   * - LC5
+     - An entry repeats a column of its layer (rule 5).
+     - gr_ldpc_code.sv
+     - ``end else if (current.layer_columns[new_entry.column]) begin``
+     - taken
+   * - LC6
+     - A commit finds a column in no layer (rule 10).
+     - gr_ldpc_code.sv
+     - ``end else if ((current.used_columns | outside_code) != '1) begin``
+     - taken
+   * - LC7
+     - A decoded job dropped by an abort retires without output.
+     - gr_ldpc_out.sv
+     - ``if (result.aborted) begin``
+     - taken
+
+Conditions asserted by the tests
+--------------------------------
+
+Each of the following is asserted by the test that must reach it, so a
+change of seed or code that misses one fails the test:
 
 - random codes with Z = 1, Z = 96, an odd and a prime Z, layers of degree 2
   and 24, shifts 0 and Z - 1, p = 0 to 3, 128 entries, 16 layers and 32

@@ -301,6 +301,41 @@ async def full_queue_head_leaves(dut):
     assert met, "no push met the head's frame start in its cycle"
 
 
+@cocotb.test()
+async def abort_at_head_start(dut):
+    """Abort in the cycles around the head job's frame start, when the next queued context
+    moves up to the head, then jobs pushed after the abort decode normally."""
+    tb = LdpcTb(dut, seed=706, watchdog_cycles=300_000)
+    await tb.start()
+    await tb.load_code(0, codes.random_code(np.random.default_rng(706), **ONE_BEAT))
+    for offset in OFFSETS:
+        jobs = [tb.make_job(0, "noisy", iterations=8) for _ in range(4)]
+        for job in jobs:
+            await tb.push(job)
+            tb.expect_aborted(job)
+        await tb.cycles(10)
+
+        # The interface specification leaves open whether the head's frame counts as discarded
+        # when the abort comes before its first beat, so the counters are not compared here.
+        beats = frame_beats(jobs[0].soft, jobs[0].tag, tb.rng)
+        await tb.source.wait_idle()
+        aim = cycles_now() + LEAD
+        writer = cocotb.start_soon(tb.apb.access_exact(True, regs.CTRL, 1,
+                                                       setup_cycle=aim + offset - 1))
+        await offer_at(tb, beats, aim)
+        record = await writer
+        assert record.cycle == aim + offset, f"abort at {record.cycle}, aimed {aim + offset}"
+        await tb.cycles(20)
+        after = [tb.make_job(0, "noisy", iterations=1) for _ in range(2)]
+        for job in after:
+            await tb.push(job)
+            tb.expect(job)
+            tb.send_frame(job)
+        await tb.drain()
+        tb.check()
+        tb.forget()
+
+
 # ABORT
 
 @cocotb.test()
@@ -424,7 +459,7 @@ async def reset_in_access(dut):
 # PYTEST
 
 TESTS = ["code_counters", "counter_saturation", "every_z", "punctured_gearbox",
-         "full_queue_head_leaves", "abort_front_states", "reset_in_access"]
+         "full_queue_head_leaves", "abort_at_head_start", "abort_front_states", "reset_in_access"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
