@@ -13,6 +13,7 @@ import accuracy  # noqa: E402
 from accuracy import (DETECT_ESN0_DB, DETECT_RATE, HALF_WINDOW, SEGMENTS,  # noqa: E402
                       burst_in_noise, settings_for)
 from gr_dmd_model import QPSK, AcqRequest, acquire  # noqa: E402
+from gr_dmd_model import acq  # noqa: E402
 
 RECOMMENDED_THRESHOLD = 1152
 
@@ -26,6 +27,9 @@ def parse_args():
     parser.add_argument("--trials", type=int, default=10000,
                         help="bursts, and as many noise-only windows")
     parser.add_argument("--noise-shift", type=int, default=10, help="CTRL.NOISE_SHIFT")
+    parser.add_argument("--corr-shift", type=int, default=acq.CORR_SHIFT,
+                        help="bits the metric drops from each rail of the segment correlations "
+                             "(0 for the full width)")
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--sweep", type=int, nargs="+", default=[],
@@ -60,6 +64,7 @@ def trial_task(task):
 def main():
     args = parse_args()
     accuracy.RUN.update(noise_shift=args.noise_shift)
+    acq.CORR_SHIFT = args.corr_shift
     wall = time.time()
 
     # the chunks of the accuracy run, so that one seed draws the same trials
@@ -89,7 +94,8 @@ def main():
 
     print(f"Detection: QPSK preamble of {8 * SEGMENTS} symbols, window +-{HALF_WINDOW} symbols, "
           f"Es/N0 = {DETECT_ESN0_DB} dB, {len(bursts)} bursts and {len(noise)} noise-only "
-          f"windows, seed {args.seed}, NOISE_SHIFT {args.noise_shift}")
+          f"windows, seed {args.seed}, NOISE_SHIFT {args.noise_shift}, metric from correlations "
+          f"rounded by {args.corr_shift} bits")
     print(f"  THRESHOLD {args.threshold}: missed {missed:.2e} ({below} below the threshold, "
           f"{off_count} detected more than one sample off), false {false:.2e} "
           f"(targets {DETECT_RATE:.0e} each)")

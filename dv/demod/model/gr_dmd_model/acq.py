@@ -5,6 +5,7 @@ import numpy as np
 from .records import SEGMENT_LEN, AcqResponse
 
 INDEX_MASK = (1 << 32) - 1
+CORR_SHIFT = 5  # bits the metric drops from each rail of C_g
 ANGLE_BITS = 24
 CORDIC_WIDTH = 22
 CORDIC_STAGES = 15
@@ -102,9 +103,16 @@ def segment_correlations(filtered, centre, half_window, codes, base=0):
     return c_i, c_q
 
 
+def rounded_correlations(c_i, c_q):
+    """B_g(t) = (C_g(t) + 2^(S-1)) >> S on each rail, S = CORR_SHIFT."""
+    half = (1 << CORR_SHIFT) >> 1
+    return (np.asarray(c_i) + half) >> CORR_SHIFT, (np.asarray(c_q) + half) >> CORR_SHIFT
+
+
 def energies(c_i, c_q):
-    """E(t) = sum over segments of CI^2 + CQ^2."""
-    return (c_i * c_i + c_q * c_q).sum(axis=1)
+    """E(t) = sum over segments of BI^2 + BQ^2, scaled by 2^(2S)."""
+    b_i, b_q = rounded_correlations(c_i, c_q)
+    return (b_i * b_i + b_q * b_q).sum(axis=1) << (2 * CORR_SHIFT)
 
 
 def neighbour_products(c_i, c_q):
@@ -122,8 +130,9 @@ def magnitude(z_i, z_q):
 
 
 def metrics(c_i, c_q):
-    """M(t) = (E(t) + 2 Y(t)) >> 3."""
-    return (energies(c_i, c_q) + 2 * magnitude(*neighbour_products(c_i, c_q))) >> 3
+    """M(t) = (E(t) + 2 Y(t) x 2^(2S)) >> 3, Y from the neighbour products of the B_g."""
+    y = magnitude(*neighbour_products(*rounded_correlations(c_i, c_q)))
+    return (energies(c_i, c_q) + (y << (2 * CORR_SHIFT + 1))) >> 3
 
 
 # ESTIMATES

@@ -60,13 +60,16 @@ def test_correlation_against_complex_sum():
             assert (c_i[row, g], c_q[row, g]) == (value.real, value.imag)
         segment = [np.sum(x[150 + t + 2 * np.arange(8 * g, 8 * g + 8)]
                           * np.conj(a[8 * g:8 * g + 8])) for g in range(len(codes) // 8)]
-        energy = int(round(sum(abs(value) ** 2 for value in segment)))
-        product = sum(segment[g + 1] * np.conj(segment[g]) for g in range(len(segment) - 1))
+        # each rail rounded to the nearest multiple of 32, halves upwards
+        rounded = [complex(math.floor(value.real / 32 + 0.5), math.floor(value.imag / 32 + 0.5))
+                   for value in segment]
+        energy = 1024 * int(round(sum(abs(value) ** 2 for value in rounded)))
+        product = sum(rounded[g + 1] * np.conj(rounded[g]) for g in range(len(rounded) - 1))
         larger = int(round(max(abs(product.real), abs(product.imag))))
         smaller = int(round(min(abs(product.real), abs(product.imag))))
         approximate = max(larger, larger - larger // 8 + smaller // 2)
         assert energies(c_i, c_q)[row] == energy
-        assert metrics(c_i, c_q)[row] == (energy + 2 * approximate) // 8
+        assert metrics(c_i, c_q)[row] == (energy + 2048 * approximate) // 8
 
 
 def test_saturated_metric_range():
@@ -132,15 +135,20 @@ def test_neighbour_products_of_one_segment_pair():
 
 
 def test_small_detected_metric_has_energy():
-    # E <= 3 gives M = 0, so a detected burst has E(T) >> 2 >= 1 for the amplitude
+    # Rails of -16 .. 15 round to zero and give M = 0, so a detected burst has a rounded rail
+    # of at least 1 and E(T) >> 2 >= 256 for the amplitude
     for count in range(4):
         for places in itertools.combinations(range(16), count):
-            for signs in itertools.product((-1, 1), repeat=count):
+            for signs in itertools.product((-16, 15), repeat=count):
                 rails = np.zeros(16, dtype=np.int64)
                 rails[list(places)] = signs
                 c_i, c_q = rails[None, :8], rails[None, 8:]
-                assert energies(c_i, c_q)[0] == count and metrics(c_i, c_q)[0] == 0
-    assert metrics(np.array([[1, 1, 1, 1]]), np.array([[0, 0, 0, 0]]))[0] == 1
+                assert energies(c_i, c_q)[0] == 0 and metrics(c_i, c_q)[0] == 0
+    for value in (16, -17):
+        c_i = np.array([[value, 0, 0, 0]])
+        assert energies(c_i, 0 * c_i)[0] == 1024 and metrics(c_i, 0 * c_i)[0] == 128
+    # E_r = 4 and Z_r = 3 with every rounded segment at 1
+    assert metrics(np.array([[16, 40, 47, 16]]), np.zeros((1, 4), np.int64))[0] == 1280
 
 
 def test_peak_prefers_segments_that_agree():
