@@ -73,29 +73,37 @@ For a sample offset t the correlation of segment g (0 .. G - 1) is
    CI_g(t) = sum of tI[p],   CQ_g(t) = sum of tQ[p],   p = 8g .. 8g + 7,
 
 that is, C_g(t) = sum of x[c + t + 2p] conj(a[p]) over the segment. Each rail
-of C_g lies in -32,768 .. 32,768 (17 bits), and abs(C_g) is at most 2^15. The
-energy of offset t and the products of neighbouring segments are
+of C_g lies in -32,768 .. 32,768 (17 bits), and abs(C_g) is at most 2^15.
+The estimates use C_g at this width. The metric uses it rounded to 12 bits a
+rail,
 
-   E(t) = sum over g = 0 .. G - 1 of CI_g(t)^2 + CQ_g(t)^2,
+   BI_g(t) = (CI_g(t) + 16) >> 5,   BQ_g(t) = (CQ_g(t) + 16) >> 5,
 
-   ZI(t) = sum over g = 0 .. G - 2 of CI_(g+1)(t) CI_g(t) + CQ_(g+1)(t) CQ_g(t),
-   ZQ(t) = sum over g = 0 .. G - 2 of CQ_(g+1)(t) CI_g(t) - CI_(g+1)(t) CQ_g(t),
+so each rail of B_g lies in -1,024 .. 1,024 and BI_g^2 + BQ_g^2 is below
+2^20 + 2^11. The energy of offset t and the products of neighbouring
+segments are
 
-that is, Z(t) = sum of C_(g+1)(t) conj(C_g(t)). E lies in 0 .. 2^33 and each
-rail of Z in -7 x 2^30 .. 7 x 2^30 (34 bits). With U and W the larger and the
-smaller of abs(ZI(t)) and abs(ZQ(t)), the magnitude of Z is taken as
+   E(t) = 2^10 x sum over g = 0 .. G - 1 of BI_g(t)^2 + BQ_g(t)^2,
+
+   ZI(t) = sum over g = 0 .. G - 2 of BI_(g+1)(t) BI_g(t) + BQ_(g+1)(t) BQ_g(t),
+   ZQ(t) = sum over g = 0 .. G - 2 of BQ_(g+1)(t) BI_g(t) - BI_(g+1)(t) BQ_g(t),
+
+that is, Z(t) = sum of B_(g+1)(t) conj(B_g(t)). E is a multiple of 2^10
+below 2^33 + 2^24, and each rail of Z lies within 7 x (2^20 + 2^11). With U
+and W the larger and the smaller of abs(ZI(t)) and abs(ZQ(t)), the magnitude
+of Z is taken as
 
    Y(t) = max(U, U - (U >> 3) + (W >> 1)),
 
 which lies between 0.970 abs(Z(t)) - 1 and 1.008 abs(Z(t)) + 1. The metric of
 offset t is
 
-   M(t) = (E(t) + 2 Y(t)) >> 3,
+   M(t) = (E(t) + 2^11 Y(t)) >> 3,
 
-which is below 2^32 and is reported in 32 bits unsigned. Its largest value,
-11 x 2^28, comes with every segment at abs(C_g) = 2^15 in one phase. The
-engine computes E(t) and M(t) for t = -2H - 1 .. 2H + 1, every sample offset
-of the window and one beyond each end.
+a multiple of 2^7 below 2^32, reported in 32 bits unsigned. It is
+11 x 2^28 when every segment has one rail at 2^15 or -2^15 and all are in
+one phase. The engine computes E(t) and M(t) for t = -2H - 1 .. 2H + 1,
+every sample offset of the window and one beyond each end.
 
 E + 2 abs(Z) is the largest value of E + 2 Re(Z e^(-j 2 pi f)) over f,
 which is abs(sum of C_g e^(-j 2 pi g f))^2 without the products of segments
@@ -145,11 +153,11 @@ figures below, measured by
 figure                             S = 7               S = 2026
 =================================  ==================  ==================
 bursts and noise-only windows (T)  100,000 each        10,000 each
-missed, off-peak counted           5.0e-4              3.0e-4
-below the threshold                41                  3
+missed, off-peak counted           5.2e-4              3.0e-4
+below the threshold                43                  3
 detected more than 1 sample off    9                   0
-false detections                   5.2e-4              5.0e-4
-settings meeting both at 1e-3      1,104 .. 1,264      1,104 .. 1,264
+false detections                   5.3e-4              5.0e-4
+settings meeting both at 1e-3      1,104 .. 1,264      1,120 .. 1,264
 =================================  ==================  ==================
 
 A burst found more than one sample from its true start counts as missed,
@@ -158,6 +166,29 @@ was chosen on seed 7, and seed 2026 is the sample of the accuracy run. An
 averaged floor carries its own noise, about 6 % rms at NOISE_SHIFT = 8 and
 half that for every two steps more, and the threshold moves with it, so we
 recommend NOISE_SHIFT of 10 or more where the detection figures matter.
+
+The metric rounds the correlations to 12 bits a rail because detection
+needs no more. At the lowest power of the 24 dB range a rail of C_g carries
+about 150 LSBs rms of noise, and rounding off five bits adds 9 LSBs rms, or
+0.4 % of the noise power. The floor N is measured on full-width samples, so
+this power lifts the metric of noise against the threshold by about as
+much. The same trials with fewer or more bits dropped (``detection.py
+--seed 7 --trials 100000 --corr-shift K``) give:
+
+==================  ========  ========  ================================
+K (rail width)      missed    false     settings meeting both at 1e-3
+==================  ========  ========  ================================
+0 (17 bits)         5.0e-4    5.2e-4    1,104 .. 1,264
+5 (12 bits)         5.2e-4    5.3e-4    1,104 .. 1,264
+6 (11 bits)         5.2e-4    5.4e-4    1,120 .. 1,264
+7 (10 bits)         4.8e-4    6.1e-4    1,120 .. 1,264
+==================  ========  ========  ================================
+
+At 12 bits only trials that lie on the threshold change (six bursts and
+seven noise windows of 100,000 each, in both directions), and the settings
+that meet both targets are those of the full width. With more bits dropped
+the false detections rise and the lowest good setting moves up, so we keep
+one bit of margin at 12 bits.
 
 With E alone as the metric (M = E >> 2), ``make accuracy-demod`` found 4 of
 10,000 bursts 10 to 30 samples from their start, and missed 1.2e-3 with
@@ -312,12 +343,13 @@ so the amplitude and gain start from
 which scales E0 by 1 + abs(d) / 2^17, that is by one plus half the offset in
 samples. With the root-raised-cosine filter of roll-off 0.25 this keeps the
 amplitude of a clean burst within about 5 % over every timing and
-frequency offset, where E0 alone reads up to 13 % low. V lies in
-1 .. 2^31 + 2^29 for a detected burst, because M0 >= 1 needs E(T) >= 4. The amplitude and the gain
-(2^20 / A) then follow through a normalization and two tables. With b the
+frequency offset, where E0 alone reads up to 13 % low. For a detected burst
+V is at least 256, because M0 >= 1 needs a nonzero B_g and so E(T) >= 2^10,
+and it is below 2^32. The amplitude and the gain (2^20 / A) then follow
+through a normalization and two tables. With b the
 bit length of V,
 
-   e = b - 8 when b is even, e = b - 7 when b is odd   (e is even, -6 .. 24),
+   e = b - 8 when b is even, e = b - 7 when b is odd   (e is even, at most 24),
    i = (V + 2^(e-1)) >> e when e > 0, i = V x 2^(-e) otherwise   (64 .. 256),
    h = e / 2,
 

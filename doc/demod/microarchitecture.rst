@@ -157,8 +157,8 @@ module                 role
                        one of them or its negative. Each cycle after a
                        word enters it gives C_g, E and M for two offsets
                        (even and odd lane) in four stages: correlations,
-                       squares and neighbour products, the sums E, ZI and
-                       ZQ, then Y and M.
+                       rounding with squares and neighbour products, the
+                       sums E, ZI and ZQ, then Y and M.
 ``gr_dmd_acq_peak``    running peak of M, its two neighbours, E at the
                        peak, and the C_g of all three
 ``gr_dmd_acq_est``     interpolation weight and the C'_g (three cycles), two
@@ -180,12 +180,28 @@ the peak search takes the even lane first, which keeps the earliest of
 equal peaks. R x N x P is formed in the first three cycles of a search and
 compared with M0 x 2^17 in the cycle after the last metric.
 
-The neighbour products need 4 (G - 1) multipliers a lane beside the 2 G
-squares of the energies, 56 multipliers and 32 squares for both lanes at
-G = 8, all of 17 by 17 bits. The magnitude Y takes absolute values, a
-compare and shifted adds, and shares its stage with the final add of M. E
-of each offset travels with M so that the peak search can keep E(T) >> 2
-for the amplitude.
+The squares and neighbour products take the rounded correlations B_g of
+12 bits a rail. The rounding adds 16 to each 17-bit rail of C_g and drops
+five bits in the same stage as the multipliers, while C_g itself travels on
+at full width for the estimates. Each neighbour product B_(g+1) conj(B_g)
+uses three multipliers instead of four:
+
+   S = BI_g (BI_(g+1) + BQ_(g+1)),
+   ZI term = S - BQ_(g+1) (BI_g - BQ_g),
+   ZQ term = S - BI_(g+1) (BI_g + BQ_g).
+
+The rail sum and difference of a segment are formed once and serve both of
+its pairs. A lane thus has 2 G squares of 12 by 12 bits and 3 (G - 1)
+products of 12 by 13 bits, 32 squares and 42 products for both lanes at
+G = 8, where the full-width metric had 32 squares and 56 products of 17 by
+17 bits. The two offsets of a cycle read different samples and have no
+operand in common, and both lanes work in every cycle of a window, so each
+lane keeps its own multipliers. E and M are scaled back to the units of
+the full-width metric by shifts of the sums.
+
+The magnitude Y takes absolute values, a compare and shifted adds, and
+shares its stage with the final add of M. E of each offset travels with M
+so that the peak search can keep E(T) >> 2 for the amplitude.
 
 A search takes P + 2H + 1 reads. A detected burst's result follows
 P + 2H + 39 cycles after the first read (135 at P = 64 and H = 16), and a
