@@ -31,14 +31,19 @@ module gr_dmd_acq_corr #(
   localparam int unsigned Segments = SegmentsMax;
   localparam int unsigned Neighbours = Segments - 1;
   localparam int unsigned Stages = 4;
-  localparam int unsigned SquareWidth = 2 * CorrWidth - 3;  // at most 2^30
-  localparam int unsigned ProductWidth = 2 * CorrWidth - 2;  // within +-2^30
-  localparam int unsigned EnergyWidth = SquareWidth + 3;  // at most 2^33
-  localparam int unsigned NeighbourWidth = ProductWidth + 2;  // within +-7 x 2^30
+  localparam int unsigned CorrShift = 5;  // bits the metric drops from each rail of C_g
+  localparam int unsigned RoundWidth = CorrWidth - CorrShift;
+  localparam int unsigned SquareWidth = 2 * RoundWidth - 3;  // below 2^21
+  localparam int unsigned ProductWidth = 2 * RoundWidth - 2;  // within +-2^21
+  localparam int unsigned EnergyWidth = SquareWidth + 3;  // below 2^24
+  localparam int unsigned NeighbourWidth = ProductWidth + 2;  // within +-7 x 2^21
   localparam int unsigned MagnitudeWidth = NeighbourWidth - 1;
-  localparam int unsigned TotalWidth = MetricWidth + 4;  // E + 2Y, below 2^35
+  localparam int unsigned TotalWidth = EnergyWidth + 2;  // E + 2Y before scaling, below 2^25
+  localparam int unsigned MetricShift = 2 * CorrShift - 3;  // back to the full width, then / 8
 
   typedef logic signed [CorrWidth-1:0] corr_t;
+  typedef logic signed [RoundWidth-1:0] round_t;
+  typedef logic signed [RoundWidth:0] rail_sum_t;
   typedef logic [SquareWidth-1:0] square_t;
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic [EnergyWidth-1:0] energy_t;
@@ -168,6 +173,27 @@ module gr_dmd_acq_corr #(
   logic        [ Lanes-1:0][MetricWidth-1:0]      energy_quarter_q;
   total_t      [ Lanes-1:0]                       total;
 
+  // ROUNDED CORRELATIONS
+
+  round_t      [ Lanes-1:0][   Segments-1:0][1:0] rounded;
+  rail_sum_t   [ Lanes-1:0][   Segments-1:0]      rail_sum;  // BI + BQ
+  rail_sum_t   [ Lanes-1:0][   Segments-1:0]      rail_difference;  // BI - BQ
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      for (int unsigned segment = 0; segment < Segments; segment++) begin
+        for (int unsigned rail = 0; rail < 2; rail++) begin
+          rounded[lane][segment][rail] = round_t'((corr_q[0][lane][segment][rail] +
+              corr_t'(1 << (CorrShift - 1))) >>> CorrShift);
+        end
+        rail_sum[lane][segment] = rail_sum_t'(rounded[lane][segment][0]) +
+            rail_sum_t'(rounded[lane][segment][1]);
+        rail_difference[lane][segment] = rail_sum_t'(rounded[lane][segment][0]) -
+            rail_sum_t'(rounded[lane][segment][1]);
+      end
+    end
+  end
+
   // MAGNITUDE
 
   // Y = max(U, U - (U >> 3) + (W >> 1)) takes the second form exactly when (W >> 1) > (U >> 3).
@@ -236,25 +262,21 @@ module gr_dmd_acq_corr #(
     // Squares and neighbour products
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       for (int unsigned segment = 0; segment < Segments; segment++) begin
-        square_q[lane][segment] <= square_t'(corr_q[0][lane][segment][0] *
-            corr_q[0][lane][segment][0]) + square_t'(corr_q[0][lane][segment][1] *
-            corr_q[0][lane][segment][1]);
+        square_q[lane][segment] <= square_t'(rounded[lane][segment][0] *
+            rounded[lane][segment][0]) + square_t'(rounded[lane][segment][1] *
+            rounded[lane][segment][1]);
       end
-      // Line segment j is preamble segment G - 1 - j, so C_(g+1) conj(C_g) is line segment j
-      // times the conjugate of line segment j + 1.
+      // Line segment j is preamble segment G - 1 - j, so B_(g+1) conj(B_g) is line segment j
+      // times the conjugate of line segment j + 1. With L the later and E the earlier segment,
+      // it takes three multipliers: S = EI (LI + LQ), ZI = S - LQ (EI - EQ) and
+      // ZQ = S - LI (EI + EQ).
       for (int unsigned pair = 0; pair < Neighbours; pair++) begin
-        corr_t later_i;
-        corr_t later_q;
-        corr_t earlier_i;
-        corr_t earlier_q;
-        later_i   = corr_q[0][lane][pair][0];
-        later_q   = corr_q[0][lane][pair][1];
-        earlier_i = corr_q[0][lane][pair+1][0];
-        earlier_q = corr_q[0][lane][pair+1][1];
-        product_q[lane][pair][0] <= product_t'(later_i * earlier_i) +
-            product_t'(later_q * earlier_q);
-        product_q[lane][pair][1] <= product_t'(later_q * earlier_i) -
-            product_t'(later_i * earlier_q);
+        product_t shared;
+        shared = product_t'(rounded[lane][pair+1][0] * rail_sum[lane][pair]);
+        product_q[lane][pair][0] <= shared - product_t'(rounded[lane][pair][1] *
+            rail_difference[lane][pair+1]);
+        product_q[lane][pair][1] <= shared - product_t'(rounded[lane][pair][0] *
+            rail_sum[lane][pair+1]);
       end
     end
 
@@ -280,8 +302,8 @@ module gr_dmd_acq_corr #(
 
     // Metrics
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      metric_q[lane]         <= MetricWidth'(total[lane] >> 3);
-      energy_quarter_q[lane] <= MetricWidth'(energy_q[lane] >> 2);
+      metric_q[lane]         <= MetricWidth'(total[lane]) << MetricShift;
+      energy_quarter_q[lane] <= MetricWidth'(energy_q[lane]) << (MetricShift + 1);
     end
   end
 
@@ -317,26 +339,33 @@ module gr_dmd_acq_corr #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && in_window_i |-> run_q >= 7'({segments_i, 3'b000}) - 7'd1);
 
-  // Every rail of C_g is within 2^15, which bounds E, Z and the metric.
+  // C_g is within 2^15, so abs(B_g)^2 stays below 2^20 + 2^11, which bounds E, Z and the metric.
+  localparam int unsigned SquareLimit = (1 << (2 * (CorrWidth - 2 - CorrShift))) +
+      (1 << (CorrWidth - 1 - CorrShift));
+
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_range
     a_energy_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[2] |-> energy_q[lane] <= energy_t'(1) << 33);
+        valid_q[2] |-> energy_q[lane] < energy_t'(8 * SquareLimit));
 
     a_neighbour_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[2] |-> neighbour_q[lane][0] <= neighbour_t'(7) <<< 30 &&
-        neighbour_q[lane][0] >= -(neighbour_t'(7) <<< 30) &&
-        neighbour_q[lane][1] <= neighbour_t'(7) <<< 30 &&
-        neighbour_q[lane][1] >= -(neighbour_t'(7) <<< 30));
+        valid_q[2] |-> neighbour_q[lane][0] < neighbour_t'(7 * SquareLimit) &&
+        neighbour_q[lane][0] > -neighbour_t'(7 * SquareLimit) &&
+        neighbour_q[lane][1] < neighbour_t'(7 * SquareLimit) &&
+        neighbour_q[lane][1] > -neighbour_t'(7 * SquareLimit));
 
     a_metric_width :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[2] |-> total[lane] >> 3 < total_t'(1) << MetricWidth);
+        valid_q[2] |-> total[lane] < total_t'(1) << (MetricWidth - MetricShift));
   end
 
   if (CorrWidth < 17) begin : g_width_check
     $error("CorrWidth must hold 8 terms of x conj(a)");
+  end
+
+  if (CorrShift < 2) begin : g_shift_check
+    $error("CorrShift must be at least 2 for the metric's scaling");
   end
 `endif
 
