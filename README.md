@@ -423,8 +423,9 @@ the generic wrappers (`gr_fifo`, `gr_ram_1p`, `gr_ram_2p`, `gr_rr_arb`,
   wrap.
 - 33-tap run-time matched filter, segmented preamble correlation over
   windows of up to +-16 symbols, a metric of segment energies and
-  neighbouring segment products, detection against a per-carrier noise
-  floor, fractional timing, frequency, phase and amplitude estimates.
+  neighbouring segment products on correlations rounded to 12 bits,
+  detection against a per-carrier noise floor, fractional timing,
+  frequency, phase and amplitude estimates.
 - Tracking of one symbol of one carrier a visit with cubic interpolation,
   Gardner timing loop and a data-aided then decision-directed phase loop,
   with a soft QPSK reference and a limited 8PSK phase error (PHASE_LOOP
@@ -461,11 +462,13 @@ the netlist of the two-carrier build in Icarus.
 | latency under that load, last input sample to TLAST beat | 345 cycles worst, 296.5 mean | at most 1,000 cycles | `make test` (`test_dmd_perf.py` throughput) |
 | latency, one carrier at 8 Msample/s, 256 symbols, 32-symbol preamble, +-8 window | 201 cycles worst of 3 bursts | at most 400 cycles | `make test` (`test_dmd_perf.py` latency) |
 | acquisition, first read to result, P = 64, H = 16 | 135 cycles | at most 136 cycles | `make test` (`dv/demod/units/test_acq.py` budget) |
-| missed bursts, Es/N0 = 1 dB, P = 32, H = 8, THRESHOLD 1,152, NOISE_SHIFT 10, a burst found more than one sample off its start counted as missed | 3e-4 over 10,000 bursts (3 below the threshold, none off its start) | at most 1e-3 | `make accuracy-demod` |
-| false detections over 10,000 noise-only windows, same threshold | 5e-4 | at most 1e-3 | `make accuracy-demod` |
-| uncoded BER loss at 1e-2, 1,024-symbol bursts | QPSK 0.13 dB, 8PSK 0.34 dB, 16QAM 0.38 dB | at most 0.3, 0.5 and 0.8 dB | `make accuracy-demod` |
+| missed bursts, Es/N0 = 1 dB, P = 32, H = 8, THRESHOLD 1,152, NOISE_SHIFT 10, a burst found more than one sample off its start counted as missed | 3e-4 over 10,000 bursts (3 below the threshold, none off its start), as with the full-width metric | at most 1e-3 | `make accuracy-demod` |
+| false detections over 10,000 noise-only windows, same threshold | 5e-4, as with the full-width metric | at most 1e-3 | `make accuracy-demod` |
+| uncoded BER loss at 1e-2, 1,024-symbol bursts | QPSK 0.12 dB, 8PSK 0.34 dB, 16QAM 0.37 dB | at most 0.3, 0.5 and 0.8 dB | `make accuracy-demod` |
 | coded FER, rate 1/2, N = 424, QPSK, against ideally synchronized soft values | ideal receiver 1 % at 1.52 dB, demodulator above 1 % up to 5.0 dB (FER 0.477 at 2.0 dB, 0.037 at 5.0 dB; gap more than 3.48 dB) | within 0.5 dB | `make accuracy-demod` |
 | synthesis of `gr_tdma_demod`, 16 carriers, hierarchical | 1,106,744 cells (32 SRAM macros), 17.61 mm2, 55,894 flops; 34 min wall on a loaded machine, 3.9 GB peak | none stated | `make area TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
+| synthesis of the acquisition engine `gr_dmd_acq` alone, hierarchical | 365,100 cells, 4.00 mm2, 10,415 flops, of which 235,573 cells in the correlator; with the full-width metric 631,348 cells, 6.30 mm2 and 501,842 cells in the correlator | none stated | `make area TOP=gr_dmd_acq FLIST=rtl/demod/demod.f` |
+| synthesis of the correlator `gr_dmd_acq_corr` alone | 235,938 cells, 2.28 mm2, 6,810 flops; with the full-width metric 495,422 cells, 4.53 mm2, 7,340 flops | none stated | `make area TOP=gr_dmd_acq_corr FLIST=rtl/demod/demod.f` |
 | setup slack before placement, slow corner | +3.12 ns worst (correlator of the acquisition), 0 of 65,390 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_tdma_demod FLOW_RESULTS=build/flow/gr_tdma_demod/results/ihp-sg13g2/gr_tdma_demod/area` |
 | netlist of the two-carrier build with a 16-bit counter (916,008 cells, 10 macros), from X in Icarus | control outputs (PREADY, PSLVERR, irq, both TREADY and TVALID) known at each of the first four edges after reset; one QPSK burst (32 preamble and 32 data symbols) demodulated as the model predicts, status, 8 beats and counters; 2,443 cycles in 542 s | known after reset, one top-level test passes | `make gate TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
 | layout by unit, 14 units of `PNR_DEMOD_UNITS` | 2 of 14 pass (every net routed, no DRC violation, positive setup and hold slack at both corners); the others listed with their best figures (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
@@ -473,9 +476,20 @@ the netlist of the two-carrier build in Icarus.
 | mutants, the demodulator's own table of 30 rows (`dv/demod/mutants/table.csv`, deliberate test bugs) | 27 killed, 2 equivalent (DM19 proved by eqy, DM24 proved by eqy at 16 carriers only), 1 waived with its reason (DM17) | at most two waived | `make mutants` |
 | SymbiYosys proofs of the demodulator: tracker scheduler spacing, starts and progress at 3 carriers; demapper order, beats, one TLAST and one close a burst at 2 carriers with free symbol values and LLR scales; plan status order, one status an entry, start of the oldest entry, one close a start, at two carriers of two entries | 6 of 6 tasks pass: spacing unbounded (abc pdr), demapper order bounded at depth 16, plan order bounded at depth 22, three cover tasks | every task passes | `make formal` (suites `dmd_sched`, `dmd_demap`, `dmd_plan`) |
 
-The accuracy figures come from one run of `make accuracy-demod` (seed 2026,
-2 workers, 1,887 s) with the recommended loop settings (TIMING_LOOP 3, 13,
-PHASE_LOOP 8, 15 with LIMIT 96 and SOFT 4). The loss budget of the
+The accuracy figures come from `make accuracy-demod` (seed 2026, 2 workers)
+with the recommended loop settings (TIMING_LOOP 3, 13, PHASE_LOOP 8, 15 with
+LIMIT 96 and SOFT 4). The detection and bit error figures are from runs of
+those parts alone on the metric of rounded correlations
+(`ACCURACY_DEMOD_ARGS="--parts detect"` and `"--parts ber"`, 83 s and about
+3 minutes). The script judges only a run of all parts, so such a run ends
+with NOT JUDGED and a nonzero status, and each part prints its own verdict.
+The coded figures are from the earlier run of all parts (1,887 s), whose
+metric used the full-width correlations. They were not measured again. The
+rounding moves the timing and amplitude estimates only slightly (the bit
+error losses moved by 0.01 dB at most), so the coded gap of more than 3 dB
+stands. The synthesis, timing and gate-level figures of the whole
+demodulator also predate the rounding, and the two rows of the engine and
+its correlator show its effect. The loss budget of the
 algorithm specification (Tracking, Loss budget) comes from `make
 loss-budget-demod` at 100 frames a point.
 
@@ -512,10 +526,6 @@ loss-budget-demod` at 100 frames a point.
   synthesis: the filter alone grew from 3.14 mm2 to 3.76 mm2 before
   placement, mostly buf_8 and buf_16 cells, for reasons not yet found. In
   the synthesis of the whole demodulator it is 3.27 mm2.
-- The acquisition's new metric needs 56 more 17 by 17 multipliers, which
-  nearly doubles the engine (273,052 generic cells against 150,016 before;
-  609,100 cells and 6.12 mm2 in the flow's synthesis of the whole
-  demodulator).
 - Of the 14 units of `PNR_DEMOD_UNITS`, two pass (`gr_dmd_acq_noise` and
   `gr_dmd_track_nco`, Layout table) after the second attempt at the
   demodulator's layout. The others, with their best figures:
@@ -555,7 +565,7 @@ loss-budget-demod` at 100 frames a point.
     placement for time; `gr_dmd_plan`, `gr_dmd_track_sched` and
     `gr_dmd_track_carrier` were not reached.
   - The matched filter (140,938 cells at two carriers), the correlator
-    (484,940 cells in the demodulator's synthesis at 16 carriers), the
-    estimator (99,773) and the interpolator (76,384) stay past 40,000
-    cells even at the small build, so each needs an RTL split before it can
-    be laid out alone. They were not split.
+    (235,938 cells in its own synthesis), the estimator (99,773) and the
+    interpolator (76,384) stay past 40,000 cells even at the small build,
+    so each needs an RTL split before it can be laid out alone. They were
+    not split.
