@@ -9,10 +9,12 @@ Convolutional Turbo Decoder" (Sections III and IV). It runs on one 64 MHz
 clock and targets IHP SG13G2. This is version 1.0, which the ID register
 reports (0x47520100).
 
-The repository also holds the first companion block, a multi-carrier TDMA
-burst demodulator with timing and carrier recovery (`gr_tdma_demod`), which
-can be used alone. It is described in its own section below (TDMA burst
-demodulator), and it shares only the generic wrappers with the decoder.
+The repository also holds two companion blocks, each usable alone and
+sharing only the generic wrappers with the decoder: a multi-carrier TDMA
+burst demodulator with timing and carrier recovery (`gr_tdma_demod`) and a
+QC-LDPC decoder with run-time codes for the forward link (`gr_ldpc_dec`).
+Each is described in its own section below (TDMA burst demodulator, QC-LDPC
+decoder).
 
 ```
             APB4                    s_axis (64-bit soft values, tag + start of burst in TUSER)
@@ -80,8 +82,10 @@ The register header for software is `sw/gr_ctc_regs.h`.
 | `formal/` | SymbiYosys proofs |
 | `syn/` | elaboration check, flow configuration and constraints, area and timing reports, ACS timing setup |
 | `doc/` | specification (reStructuredText) |
-| `sw/` | register headers `gr_ctc_regs.h` (decoder) and `gr_dmd_regs.h` (demodulator) |
+| `sw/` | register headers `gr_ctc_regs.h` (decoder), `gr_dmd_regs.h` (demodulator) and `gr_ldpc_regs.h` (LDPC decoder) |
 | `rtl/demod/`, `dv/demod/`, `doc/demod/` | the demodulator's RTL, tests and model, and specification |
+| `rtl/ldpc/`, `dv/ldpc/`, `doc/ldpc/` | the LDPC decoder's RTL, tests and model, and specification |
+| `dv/tests/cases/` | test inputs that the project writes itself (the LDPC reference codes) |
 
 ## Use
 
@@ -93,13 +97,13 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the payload build at W = 1 and W = 8, the gateway build at W = 16 and the demodulator at 16 and 2 carriers |
+| `make lint` | Verilator `-Wall` and slang on the payload build at W = 1 and W = 8, the gateway build at W = 16, the demodulator at 16 and 2 carriers and the LDPC decoder at 96 and 13 lanes |
 | `make elab` | Yosys elaboration of the same builds, fails on latches, loops, undriven or multiply driven nets |
 | `make test` | model tests, unit tests and top-level tests on fixed seeds |
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line and branch coverage over the test suite, by block |
 | `make test-coverage` | every test of `make test` in one pass built with coverage, failing on a failing test or a coverage figure below target (CI) |
-| `make mutants` | the decoder's and the demodulator's mutant tables run against their tests |
+| `make mutants` | the mutant tables of the decoder, the demodulator and the LDPC decoder run against their tests |
 | `make accuracy` | accuracy of the bit-exact model against the floating-point decoder |
 | `make timing-acs` | ACS and traceback loops synthesized and timed alone at the slow corner |
 | `make synth` | OpenROAD flow synthesis of `TOP` (default `gr_ctc_payload`, `FLIST=rtl/gateway.f` for the gateway), with run time and peak memory |
@@ -112,6 +116,8 @@ SymbiYosys, Verible and the OpenROAD flow with the IHP SG13G2 PDK
 | `make gate` | synthesizes `TOP` at one window (the demodulator at two carriers) and runs one top-level test on the netlist in Icarus, starting from X |
 | `make lint-demod`, `make elab-demod` | lint and elaboration of the demodulator alone (both are also part of `make lint` and `make elab`) |
 | `make accuracy-demod`, `make loss-budget-demod` | accuracy figures and loss budget of the demodulator's bit-exact model, outside CI |
+| `make lint-ldpc`, `make elab-ldpc` | lint and elaboration of the LDPC decoder alone (both are also part of `make lint` and `make elab`) |
+| `make accuracy-ldpc` | accuracy of the LDPC decoder's bit-exact model against a floating-point layered sum-product decoder, outside CI |
 
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test-coverage` and
 `make mutants` in turn, with `make formal` beside them from the start, over
