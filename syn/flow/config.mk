@@ -50,6 +50,7 @@ export PDN_TCL = $(GR_FLOW_DIR)/pdn.tcl
 export GR_FLOW_DIR
 
 # Floorplan, placement and timing repair
+export MAKE_TRACKS = $(GR_FLOW_DIR)/make_tracks.tcl
 export CORE_UTILIZATION ?= 40
 # Units that are mostly macros: at 40 % the boundary store's macros are wider than its die,
 # and macro placement finds no tiling for the memories' banks. The demodulator's ring buffer is
