@@ -90,6 +90,14 @@ export HOLD_SLACK_MARGIN = 0.2
 export PRE_CTS_TCL = $(GR_FLOW_DIR)/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(GR_FLOW_DIR)/repair_limit.tcl
 export FASTROUTE_TCL = $(GR_FLOW_DIR)/fastroute.tcl
+# The context queue's input ports drive the data pins of its FIFO macros, whose hold time is
+# 0.84 ns at the slow corner. Those paths get a delay cell each before global routing
+# (hold_inputs.tcl), since routing took 0.37 ns of their hold slack after the repair.
+ifeq ($(DESIGN_NAME),gr_ctx_queue)
+export PRE_GLOBAL_ROUTE_TCL = $(GR_FLOW_DIR)/hold_inputs.tcl
+export GR_HOLD_INPUT_SLACK = 0.6
+export GR_HOLD_INPUT_CELL = sg13g2_dlygate4sd3_1
+endif
 export TNS_END_PERCENT = 100
 
 # Setup and hold slack by corner after global routing and in the final report

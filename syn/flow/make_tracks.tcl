@@ -1,14 +1,12 @@
-# The platform's own track script puts the horizontal layers on a 0.48 um pitch and Metal2 and
-# Metal4 on 0.42 um, the reverse of the technology LEF. A 3.78 um row is then 7.875 tracks high
-# and a 0.48 um site 1.14 tracks wide, so the same cell sees up to 56 different track offsets, and
-# the detailed router analyses pin access for each as a unique instance. Tracks here follow the
-# LEF (0.42 um horizontal, 0.48 um vertical, 9 tracks a row, one a site) and start from the core
-# origin, so every placed cell of a master and orientation shares one pin access pattern.
-
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
 
+# The platform's own track script puts the horizontal layers on a 0.48 um pitch and Metal2 and
+# Metal4 on 0.42 um, the reverse of the technology LEF. A 3.78 um row is then 7.875 tracks high
+# and a 0.48 um site 1.14 tracks wide, so one master sees up to 56 track offsets and detailed
+# routing analyses pin access for each as a unique instance. These tracks follow the LEF (nine
+# to a row, one to a site) and start at the core origin, so a master has one offset only.
 set horizontal_pitch 0.42
 set vertical_pitch 0.48
 set x_offset [expr {([$core xMin] % round($vertical_pitch * $dbu)) / double($dbu)}]
