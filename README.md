@@ -197,6 +197,8 @@ SDC has no false paths, multicycle paths or other exceptions.
 These settings differ from the platform's, each with its reason in its file
 under `syn/flow/`:
 
+- Routing tracks follow the technology LEF (0.42 um on the horizontal
+  layers, 0.48 um on Metal2 and Metal4) and start at the core origin.
 - The power grid is a block grid without a core ring (Metal1 rails, TopMetal1
   and TopMetal2 stripes as the block's power pins), so no ring via stack
   sits beside the Metal3 pins at the die edge.
@@ -211,6 +213,11 @@ under `syn/flow/`:
 - The units that are mostly macros run at 20 % utilization, `gr_iter_ctrl`
   (2,448 ports) at 30 %, and `gr_fwd_proc`, `gr_bwd_proc` and
   `gr_dma_slots` at 30 % with a placement density of 0.45.
+- In `gr_ctx_queue` every input port path into a data pin of its FIFO
+  macros with less than 0.6 ns of hold slack after clock tree synthesis gets
+  a delay cell (`sg13g2_dlygate4sd3_1`) before global routing, which later
+  repairs keep. The macros' hold time is 0.84 ns at the slow corner, and
+  routing took 0.37 ns of the slack on these paths after the repair.
 - `gr_siso_ctrl` has a fixed die, and `syn/flow/macros_columns.tcl`
   places its eight RM_IHPSG13_1P_64x64 macros in two columns of four, back
   to back in pairs, so that every pin edge faces one of three logic
@@ -218,6 +225,38 @@ under `syn/flow/`:
   each column and 110 um between them carry the nets between channels.
   With them global routing ends with no overflow (Metal3 at 46 %), where
   columns flush with the core edge congested.
+
+### Routing time
+
+Routing was slow because the IHP platform's own track script puts the
+horizontal layers on a 0.48 um pitch and Metal2 and Metal4 on 0.42 um, the
+reverse of the technology LEF. A 3.78 um row is then not a whole number of
+horizontal tracks, nor a 0.48 um site a whole number of vertical ones, so a
+cell master meets the tracks at up to 56 different offsets. The router
+analyses pin access once for every master, orientation and offset (its
+unique instances), at 0.5 s to 0.8 s of CPU time each, and does so twice,
+in global and in detailed routing. The flow's own `gcd` design shows the
+same on this platform, with 297 unique instances among 399.
+`syn/flow/make_tracks.tcl` lays the tracks on the LEF pitches from the core
+origin, which the floorplan puts on the site and row grid, so every master
+has one offset.
+
+We ran `gcd` and `gr_crc_combine` with both track scripts, with two threads
+each, on a machine loaded by other jobs (load average 9 to 24 on 8 cores).
+Times are wall clock from the flow's logs.
+
+| design | tracks | instances | unique instances | global routing | pin access before detailed routing | detailed routing, pin access included | whole flow |
+|---|---|---|---|---|---|---|---|
+| gcd | platform | 399 | 297 | 77 s | 98 s | 237 s | 341 s |
+| gcd | LEF | 398 | 41 | 17 s | 14 s | 96 s | 138 s |
+| gr_crc_combine | platform | 4,160 | 738 | 296 s | 253 s | ended after two passes, at 780 s (1,988 and 1,021 violations) | not finished |
+| gr_crc_combine | LEF | 4,161 | 52 | 79 s | 49 s | 757 s, four passes (1,000 violations after the first) | 985 s |
+
+The first pass of detailed routing also starts with half the violations.
+What remains is the router's own time, about three minutes a pass for
+4,000 cells on two threads under that load.
+
+### Results
 
 Units laid out with this flow (`make pnr-report`, which lists every unit of
 `PNR_UNITS`, `PNR_GATEWAY_UNITS` and `PNR_DEMOD_UNITS`). A unit passes when every net is routed,
@@ -294,11 +333,9 @@ and figures are the same in both configurations.
   current flow (Layout table), so `make pnr` meets the release
   requirement for those only, and `make pnr-report` fails on the others.
   Every unit below has had two attempts or more and is listed with its best
-  figures. Routing is slow on this flow: pin access alone takes 0.5 s to
-  0.8 s of CPU time a unique instance (about 10 minutes for a unit of
-  4,000 cells, once in global and once in detailed routing), and units of
-  1,400 to 8,200 cells took 32 to 95 minutes each with one or two threads on
-  a machine that ran four or five layouts and the CI beside them.
+  figures. Those attempts ran with the platform's routing tracks, with
+  which units of 1,400 to 8,200 cells took 32 to 95 minutes each (Layout,
+  Routing time).
 - Ended in detailed routing for time, with their figures after global
   routing (`make pnr-report PNR_STAGE=grt`):
   - `gr_dma_rd` (gateway, commit e91911a): 32,910 cells, no overflow,
