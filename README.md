@@ -273,8 +273,8 @@ the timing repair, area includes the macros, slack is in ns.
 | gr_fwd_proc | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_llr | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_ilv_agen | payload | e91911a | 4,154 | 0 | 40,855 | +2.626 | +7.538 | +0.478 | +0.187 | 0 | 0 | pass |
-| gr_iter_ctrl | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
-| gr_crc_combine | payload | 3c410e7 | 4,160 | 0 | 43,743 | +3.437 | +7.830 | +0.491 | +0.192 | 0 | 0 | pass |
+| gr_iter_ctrl | payload | 9590f4f | 9,477 | 0 | 141,833 | +5.185 | +5.678 | +0.341 | +0.146 | 0 | 0 | pass |
+| gr_crc_combine | payload | dedd707 | 4,161 | 0 | 43,742 | +3.606 | +7.911 | +0.484 | +0.196 | 0 | 0 | pass |
 | gr_ext_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_apb_regs | payload | 3c410e7 | 6,314 | 0 | 92,558 | +1.153 | +4.113 | +0.392 | +0.185 | 0 | 0 | pass |
 | gr_ctx_queue | payload | dbba793 | 8,749 | 5 | 585,922 | +1.401 | +4.175 | -0.148 | +0.012 | 0 | 0 | FAIL |
@@ -352,8 +352,7 @@ and figures are the same in both configurations.
   0.839 ns at the slow corner. After global routing the hold slack was
   +0.222 ns and +0.190 ns; what took the margin in routing was not
   examined, and the unit was not run again.
-- `gr_iter_ctrl` (payload) was ended in global routing for time. It and the
-  units below were not laid out with the current flow, and their best
+- The units below were not laid out with the current flow, and their best
   figures come from the flow before the port model and power grid changed,
   so they name no current layout:
   - `gr_fwd_proc`: +3.525 ns setup and +0.205 ns hold after global
@@ -366,8 +365,6 @@ and figures are the same in both configurations.
     Metal4 and Metal5 below 0.4 %, so the global router did not see the
     crowding that the detailed router met. That led to the new global
     routing settings.
-  - `gr_iter_ctrl`: +4.318 ns and +0.100 ns, 63 violations between pins
-    and ring vias from pass 5 on.
   - `gr_encoder`: +6.217 ns and +0.206 ns after global routing, detailed
     routing not finished.
   - `gr_depuncture`: +1.822 ns and +0.200 ns after global routing with
