@@ -91,11 +91,13 @@ export PRE_CTS_TCL = $(GR_FLOW_DIR)/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(GR_FLOW_DIR)/repair_limit.tcl
 export FASTROUTE_TCL = $(GR_FLOW_DIR)/fastroute.tcl
 # The context queue's input ports drive the data pins of its FIFO macros, whose hold time is
-# 0.84 ns at the slow corner. Those paths get a delay cell each before global routing
-# (hold_inputs.tcl), since routing took 0.37 ns of their hold slack after the repair.
+# 0.84 ns to 0.97 ns at the slow corner. Every such path gets a delay cell before global routing
+# (hold_inputs.tcl), because routing took up to 0.42 ns of their hold slack after the repair.
+# The slack after clock tree synthesis does not pick them out, since a path above 0.6 ns there
+# ended at -0.027 ns, so the threshold is above any of them.
 ifeq ($(DESIGN_NAME),gr_ctx_queue)
 export PRE_GLOBAL_ROUTE_TCL = $(GR_FLOW_DIR)/hold_inputs.tcl
-export GR_HOLD_INPUT_SLACK = 0.6
+export GR_HOLD_INPUT_SLACK = 2.0
 export GR_HOLD_INPUT_CELL = sg13g2_dlygate4sd3_1
 endif
 export TNS_END_PERCENT = 100

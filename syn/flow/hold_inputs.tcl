@@ -4,8 +4,9 @@ source $::env(GR_FLOW_DIR)/repair_limit.tcl
 
 # Every SRAM macro input that an input port drives with less than GR_HOLD_INPUT_SLACK of hold
 # slack after clock tree synthesis gets a delay cell. In the context queue the slow-corner hold
-# slack on such pins fell by 0.37 ns between global routing and the routed layout, more than the
-# 0.2 ns margin of the repair. The cells are marked dont_touch, so that later repairs keep them.
+# slack on such pins fell by up to 0.42 ns between global routing and the routed layout, more than
+# the 0.2 ns margin of the repair. The cells are marked dont_touch, so that later repairs keep
+# them.
 set block [ord::get_db_block]
 set target $::env(GR_HOLD_INPUT_SLACK)
 set delay_cell $::env(GR_HOLD_INPUT_CELL)
