@@ -134,7 +134,7 @@ equivalence proofs the rest.
 | gateway build, W = 16, synthesis | 1,584,337 cells (261 SRAM macros), 35.86 mm2; 2 h 31 min wall on a loaded machine, 4.6 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), 0 of 96,429 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing` |
 | setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), 0 of 188,770 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
-| layout by unit, both builds | 14 of 31 units pass with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others listed with their best figures (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
+| layout by unit, both builds | 16 of 31 units pass with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others listed with their best figures (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,440 cells, 36 macros), from X in Icarus | control outputs known at each of the first four edges after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 78 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (199,974 cells, 32 macros), from X in Icarus | control outputs known at each of the first four edges after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 93 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
@@ -214,10 +214,10 @@ under `syn/flow/`:
   (2,448 ports) at 30 %, and `gr_fwd_proc`, `gr_bwd_proc` and
   `gr_dma_slots` at 30 % with a placement density of 0.45.
 - In `gr_ctx_queue` every input port path into a data pin of its FIFO
-  macros with less than 0.6 ns of hold slack after clock tree synthesis gets
-  a delay cell (`sg13g2_dlygate4sd3_1`) before global routing, which later
-  repairs keep. The macros' hold time is 0.84 ns at the slow corner, and
-  routing took 0.37 ns of the slack on these paths after the repair.
+  macros gets a delay cell (`sg13g2_dlygate4sd3_1`) before global routing,
+  which later repairs keep. The macros' hold time is 0.84 ns to 0.97 ns at
+  the slow corner, and routing took up to 0.42 ns of the slack on these
+  paths after the repair.
 - `gr_siso_ctrl` has a fixed die, and `syn/flow/macros_columns.tcl`
   places its eight RM_IHPSG13_1P_64x64 macros in two columns of four, back
   to back in pairs, so that every pin edge faces one of three logic
@@ -254,7 +254,10 @@ Times are wall clock from the flow's logs.
 
 The first pass of detailed routing also starts with half the violations.
 What remains is the router's own time, about three minutes a pass for
-4,000 cells on two threads under that load.
+4,000 cells on two threads under that load. `gr_iter_ctrl` (9,477 cells)
+took 47 minutes in all, 38 of them in detailed routing, of which about 16
+went to two rounds of antenna repair, each followed by an incremental
+route.
 
 ### Results
 
@@ -271,13 +274,13 @@ the timing repair, area includes the macros, slack is in ns.
 | gr_bnd_store | payload | e91911a | 7,063 | 2 | 194,273 | +0.785 | +3.939 | +0.058 | +0.054 | 0 | 0 | pass |
 | gr_bwd_proc | payload |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_fwd_proc | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
-| gr_llr | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
+| gr_llr | payload | 8445d30 | 20,454 | 0 | 277,458 | +3.795 | +7.975 | +0.290 | +0.162 | 0 | 0 | pass |
 | gr_ilv_agen | payload | e91911a | 4,154 | 0 | 40,855 | +2.626 | +7.538 | +0.478 | +0.187 | 0 | 0 | pass |
 | gr_iter_ctrl | payload | 9590f4f | 9,477 | 0 | 141,833 | +5.185 | +5.678 | +0.341 | +0.146 | 0 | 0 | pass |
 | gr_crc_combine | payload | dedd707 | 4,161 | 0 | 43,742 | +3.606 | +7.911 | +0.484 | +0.196 | 0 | 0 | pass |
 | gr_ext_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_apb_regs | payload | 3c410e7 | 6,314 | 0 | 92,558 | +1.153 | +4.113 | +0.392 | +0.185 | 0 | 0 | pass |
-| gr_ctx_queue | payload | dbba793 | 8,749 | 5 | 585,922 | +1.401 | +4.175 | -0.148 | +0.012 | 0 | 0 | FAIL |
+| gr_ctx_queue | payload | b344264 | 8,814 | 5 | 587,058 | +1.398 | +4.185 | +0.001 | -0.025 | 0 | 0 | FAIL |
 | gr_job_setup | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_depuncture | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_input_mem | payload |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
@@ -313,29 +316,32 @@ the timing repair, area includes the macros, slack is in ns.
 | gr_dmd_track_carrier | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 | gr_dmd_demap | demod |  |  |  |  |  |  |  |  |  |  | FAIL (no layout) |
 
-Fourteen of the decoder's 31 units and two of the demodulator's 14 pass with
-the current flow (`make pnr-report`, which fails while any unit of the three
-lists lacks a clean layout). The decoder's RTL is the same at every commit of
-the table (3c410e7 to dbba793), and so is the flow's configuration for each
-unit that passes. `gr_siso_ctrl` ran on commit 362ff8c with the macro script
-before its generalization to one or two columns; for its eight macros the
-generalized script computes the same positions (by reading its arithmetic, not
-by a new run). Units marked missing were ended for time, or stopped on a
-figure that detailed routing cannot mend (`gr_dmd_regs` in global routing,
-`gr_dmd_track_timing` on its setup slack after global routing), and
-`gr_ctx_queue` routed clean but fails on hold at the slow corner; the known
-issues of each block give their best figures. `gr_out_stage` reads its configuration only in an assertion, so its netlist
-and figures are the same in both configurations.
+Sixteen of the decoder's 31 units and two of the demodulator's 14 pass
+(`make pnr-report`, which fails while any unit of the three lists lacks a
+clean layout). The decoder's RTL is the same at every commit of the table
+(3c410e7 to b344264). The units from 362ff8c to dbba793 ran with the
+platform's routing tracks and were not run again with the LEF tracks of
+9590f4f, which change the wiring but not the netlist. `gr_siso_ctrl` ran on
+commit 362ff8c with the macro script before its generalization to one or
+two columns; for its eight macros the generalized script computes the same
+positions (by reading its arithmetic, not by a new run). Units marked
+missing were ended for time, not reached, or stopped on a figure that
+detailed routing cannot mend (`gr_dmd_regs` in global routing,
+`gr_dmd_track_timing` on its setup slack after global routing). The known
+issues of each block give their best figures. `gr_out_stage` reads its
+configuration only in an assertion, so its netlist and figures are the same
+in both configurations.
 
 ## Known issues
 
-- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 14 pass with the
-  current flow (Layout table), so `make pnr` meets the release
+- Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 16 pass
+  with the current flow (Layout table), so `make pnr` meets the release
   requirement for those only, and `make pnr-report` fails on the others.
-  Every unit below has had two attempts or more and is listed with its best
-  figures. Those attempts ran with the platform's routing tracks, with
-  which units of 1,400 to 8,200 cells took 32 to 95 minutes each (Layout,
-  Routing time).
+  With the LEF tracks we ran `gr_crc_combine`, `gr_iter_ctrl`,
+  `gr_ctx_queue` (twice) and `gr_llr`, with two threads each on a machine
+  loaded by other jobs. The other units were not run again for time, so
+  their figures below come from the platform's tracks, with which units of
+  1,400 to 8,200 cells took 32 to 95 minutes each (Layout, Routing time).
 - Ended in detailed routing for time, with their figures after global
   routing (`make pnr-report PNR_STAGE=grt`):
   - `gr_dma_rd` (gateway, commit e91911a): 32,910 cells, no overflow,
@@ -345,13 +351,25 @@ and figures are the same in both configurations.
   - `gr_dma_wr` (gateway, commit e91911a): 35,239 cells, no overflow,
     +3.249 ns and +5.514 ns setup, +0.465 ns and +0.200 ns hold; ended in
     the first pass.
-- `gr_ctx_queue` (payload, commit dbba793) routed with no DRC violation and
-  no open net, +1.401 ns and +4.175 ns setup, but -0.148 ns hold at the slow
-  corner (+0.012 ns at the fast corner), on input ports into the data pins
-  of its FIFO's RM_IHPSG13_2P_256x32 macros, whose library hold time is
-  0.839 ns at the slow corner. After global routing the hold slack was
-  +0.222 ns and +0.190 ns; what took the margin in routing was not
-  examined, and the unit was not run again.
+- `gr_ctx_queue` (payload) fails on hold after two attempts with the LEF
+  tracks, each routed with no DRC violation and no open net. Its FIFO's
+  RM_IHPSG13_2P_256x32 macros have a hold time of up to 0.46 ns at the
+  fast corner and 1.12 ns at the slow corner, and between global routing
+  and the routed layout the hold slack into their pins fell by up to
+  0.42 ns, more than the 0.2 ns margin of the repair.
+  - Commit dedd707, delay cells on the 127 port paths into the macros with
+    less than 0.6 ns of hold slack after clock tree synthesis: -0.027 ns at
+    the slow corner from `push_ctx_i[16]` to `A_DIN[24]`, a port path
+    above that threshold (+0.393 ns after global routing), +0.016 ns at
+    the fast corner, and +1.756 ns and +4.338 ns setup.
+  - Commit b344264, delay cells on all 135 port paths into the macros:
+    +0.001 ns at the slow corner and -0.025 ns at the fast corner, now on
+    the paths from the FIFO's pointer registers (`read_ptr_q`,
+    `write_ptr_q`) to the address pins of one macro, with +1.398 ns and
+    +4.185 ns setup.
+  - Not tried: delay cells on the register paths into the macros as well,
+    or a delay chain with a sharper output edge than `sg13g2_dlygate4sd3_1`,
+    whose slow edge raises the macros' hold time on its own pin.
 - The units below were not laid out with the current flow, and their best
   figures come from the flow before the port model and power grid changed,
   so they name no current layout:
@@ -372,7 +390,8 @@ and figures are the same in both configurations.
     resizer's 20 % buffer limit.
   - `gr_llr` and `gr_job_setup` routed clean with the flow before the
     change (commit f682126), with fast-corner hold slack between +0.017 ns
-    and +0.174 ns.
+    and +0.174 ns. `gr_llr` has since passed with the LEF tracks (Layout
+    table).
   - Never laid out: `gr_ext_mem`, `gr_input_mem`, and the gateway
     configuration of `gr_job_setup`, `gr_depuncture`, `gr_input_mem` and
     `gr_iter_ctrl`.
@@ -552,7 +571,8 @@ loss-budget-demod` at 100 frames a point.
   demodulator).
 - Of the 14 units of `PNR_DEMOD_UNITS`, two pass (`gr_dmd_acq_noise` and
   `gr_dmd_track_nco`, Layout table) after the second attempt at the
-  demodulator's layout. The others, with their best figures:
+  demodulator's layout. None of them was run with the LEF tracks, for
+  time. The others, with their best figures:
   - `gr_dmd_regs`, three floorplans. With the macro placer at 40 % global
     routing overflowed by 77 to 126 over the pin edges of the status
     FIFO's four RM_IHPSG13_2P_256x32 macros (all pins on one long edge,
@@ -577,7 +597,7 @@ loss-budget-demod` at 100 frames a point.
     demodulator's synthesis timing meets. Laid out alone it needs an output
     register in the unit (a change of the tracker's pipeline) or a port
     budget for paths through the unit. Its run was stopped in detailed
-    routing.
+    routing, and it was not run again, since neither has been decided.
   - `gr_dmd_acq_peak`: 13,350 cells, no overflow, +1.113 ns and +6.748 ns
     setup, +0.423 ns and +0.200 ns hold after global routing; 4,269
     violations at 30 % of the first pass of detailed routing, ended for
