@@ -127,13 +127,24 @@ runs once, built with coverage and assertions on, and that run gives both
 the test verdict and the coverage figures. The simulations and mutants run
 at a lower priority than the proofs, whose limits are wall-clock limits.
 The mutant rows of all tables run in one pool and share compiled objects
-through ccache. The last run, on a clean clone at nice 10 on an 8-core
-machine that other jobs kept at a load average of 20 to 28, is no idle
-figure: lint took 18 minutes of wall time for 1.2 minutes of CPU time,
-elaboration 3.5 for 2.3, and the proofs 22 for 19.5, with twelve tasks past
-the limits they had then. The simulation pass had used 73 minutes of CPU
-time in 41 minutes at 80 % of its tests when the run was stopped, so the
-mutants were not run.
+through ccache.
+
+The last `.ci/run`, on a clean clone of main with an empty HOME on this
+8-core machine, passed in 39 minutes of wall time and 270 minutes of CPU
+time (user plus system, 16,221 s). One synthesis ran beside it for its
+first 12 minutes. By stage:
+
+| stage | wall | CPU | result |
+|---|---|---|---|
+| `make lint` | 101 s | 75 s | passed |
+| `make elab` | 245 s | 229 s | passed |
+| `make test-coverage` | 1,003 s | 7,109 s | 537 tests passed, coverage met in all three blocks |
+| `make formal` (beside the others) | 537 s | 2,133 s | 29 of 29 tasks passed |
+| `make mutants` | 988 s | 6,675 s | 98 rows, every survivor proved equivalent or waived |
+
+That misses the aim of 30 minutes and 200 minutes of CPU time, and on a
+2-core machine the run would take at least 135 minutes, past CI's limit of
+120 (Known issues).
 
 ## Measured results
 
@@ -155,7 +166,7 @@ mutants were not run.
 | layout by unit, both builds | 16 of 31 units pass with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others listed with their best figures (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,440 cells, 36 macros), from X in Icarus | control outputs known at each of the first four edges after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 78 s | known after reset, one top-level test passes | `make gate` |
 | netlist of the gateway build at one window (199,974 cells, 32 macros), from X in Icarus | control outputs known at each of the first four edges after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 93 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
-| line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` |
+| line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` (`make test-coverage` in CI) |
 | SymbiYosys proofs (permutation, exactly-once writes, stall bound, DMA accounting, dropped input jobs, write responses, QUIESCE drain bound) | 23 of 23 tasks pass, bounded tasks at the depths in `doc/verification.rst`; 831 s wall with `FORMAL_JOBS=2` | every task passes | `make formal` |
 | mutants | 36 of 38 killed, 1 proved equivalent by eqy, 1 waived with its reason | at most two waived | `make mutants` |
 
@@ -352,6 +363,15 @@ in both configurations.
 
 ## Known issues
 
+- `.ci/run` takes 39 minutes of wall time and 270 minutes of CPU time on 8
+  cores with the three blocks (Use), against an aim of 30 minutes and 200
+  minutes of CPU time. On a 2-core machine it would take at least 135
+  minutes, past CI's limit of 120. The simulation pass (7,109 s of CPU, of
+  which the Verilator builds of the gateway at 16 and 2 windows and the
+  payload at 8 windows take a large share) and the mutants (6,675 s) are
+  the bulk. Sharing objects between mutant rows gains little for the
+  top-level builds, because Verilator inlines the units into the top, so
+  one changed line changes most of the generated files.
 - Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 16 pass
   with the current flow (Layout table), so `make pnr` meets the release
   requirement for those only, and `make pnr-report` fails on the others.
@@ -544,7 +564,7 @@ the netlist of the two-carrier build in Icarus.
 | setup slack before placement, slow corner | +3.12 ns worst (correlator of the acquisition), 0 of 65,390 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_tdma_demod FLOW_RESULTS=build/flow/gr_tdma_demod/results/ihp-sg13g2/gr_tdma_demod/area` |
 | netlist of the two-carrier build with a 16-bit counter (916,008 cells, 10 macros), from X in Icarus | control outputs (PREADY, PSLVERR, irq, both TREADY and TVALID) known at each of the first four edges after reset; one QPSK burst (32 preamble and 32 data symbols) demodulated as the model predicts, status, 8 beats and counters; 2,443 cycles in 542 s | known after reset, one top-level test passes | `make gate TOP=gr_tdma_demod FLIST=rtl/demod/demod.f` |
 | layout by unit, 14 units of `PNR_DEMOD_UNITS` | 2 of 14 pass (every net routed, no DRC violation, positive setup and hold slack at both corners); the others listed with their best figures (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
-| line and branch coverage of `rtl/demod` | 98.0 % lines, 97.0 % branches, 8 of 8 cover points | 90 % lines and branches | `make coverage` |
+| line and branch coverage of `rtl/demod` | 97.9 % lines, 96.9 % branches, 8 of 8 cover points | 90 % lines and branches | `make coverage` (`make test-coverage` in CI) |
 | mutants, the demodulator's own table of 30 rows (`dv/demod/mutants/table.csv`, deliberate test bugs) | 27 killed, 2 equivalent (DM19 proved by eqy, DM24 proved by eqy at 16 carriers only), 1 waived with its reason (DM17) | at most two waived | `make mutants` |
 | SymbiYosys proofs of the demodulator: tracker scheduler spacing, starts and progress at 3 carriers; demapper order, beats, one TLAST and one close a burst at 2 carriers with free symbol values and LLR scales; plan status order, one status an entry, start of the oldest entry, one close a start, at two carriers of two entries | 6 of 6 tasks pass: spacing unbounded (abc pdr), demapper order bounded at depth 16, plan order bounded at depth 22, three cover tasks | every task passes | `make formal` (suites `dmd_sched`, `dmd_demap`, `dmd_plan`) |
 
@@ -642,3 +662,121 @@ loss-budget-demod` at 100 frames a point.
     interpolator (76,384) stay past 40,000 cells even at the small build,
     so each needs an RTL split before it can be laid out alone. They were
     not split.
+
+## QC-LDPC decoder
+
+The LDPC decoder (`gr_ldpc_dec`, package `gr_ldpc_pkg`) is the second
+companion block and can be used alone. It decodes forward-link codewords of
+binary quasi-cyclic LDPC codes whose parity-check matrices are loaded at run
+time into a table of eight code slots, with layered min-sum (scale in
+sixteenths and offset), two frames in flight and early stop. It takes 8-bit
+soft values in the turbo decoder's format and delivers the decoded
+information bits. Software drives it like the turbo decoder's payload build
+(context push, stream pairing, status FIFO, counters, abort, interrupt). It
+shares only the generic wrappers (`gr_fifo`, `gr_ram_2p`, `gr_rst_sync`)
+with the other blocks. Its ID register reads 0x474C0100.
+
+```
+  s_axis_llr --> gr_ldpc_front (context queue, setup, pairing, column gearbox, input slots 0/1)
+                      | job                    ^ input slot reads
+                      v                        |
+                 gr_ldpc_core: gr_ldpc_sched (2 frame slots, scoreboards, stop test)
+                               APP / input slot, messages (gr_ldpc_mem)
+                               --> gr_ldpc_qsn (rotate by s) --> gr_ldpc_cnu (Z lanes, Q FIFO)
+                               --> gr_ldpc_qsn (rotate back) --> APP, messages, decisions
+                      | done                   ^ decision reads
+                      v                        |
+                 gr_ldpc_out (push order, packing, status) --> m_axis_dec
+  APB4 --> gr_ldpc_regs (context push, status FIFO, counters, irq)
+           gr_ldpc_code (descriptors, entry RAM, rule checks, job counts per slot)
+```
+
+### Features
+
+- Codes of Z x Z circulant blocks: Z from 1 to 96 (build parameter
+  `lanes`), up to 32 block columns and 16 layers, 2 to 24 blocks a layer,
+  up to 128 blocks a code, 0 to 3 punctured block columns, eight code slots
+  loaded through APB with rule checks as the entries arrive, and a job
+  count per slot that refuses a write to a code in use.
+- Per job: code slot, 1 to 32 iterations, early stop, scale 1 to 16
+  sixteenths, offset 0 to 15, 8-bit tag. A 16-entry context queue.
+- One nonzero block a cycle, all Z rows in parallel, two frames alternating
+  layer by layer with a column scoreboard per frame, so the hardware computes
+  exactly the sequential layered algorithm of each frame.
+- Early stop after an iteration that satisfies every check and changes no
+  hard decision. Frames may finish out of order and leave in push order.
+- Two input slots, so a frame loads while two others decode. Three decision
+  buffers. Framing errors per job (INPUT_SHORT, INPUT_LONG, INPUT_MISSING),
+  CONFIG_ERROR, abort, statuses in push order.
+
+The specification is in `doc/ldpc/`: `algorithm.rst`, `interface.rst`,
+`microarchitecture.rst`, `design_review.rst` (review rows L1 to L5 with
+their tests) and `verification.rst`. The register header is
+`sw/gr_ldpc_regs.h`. RTL is in `rtl/ldpc/` (file list `ldpc.f`, lint
+wrapper in `rtl/ldpc/lint/`), tests and model in `dv/ldpc/`, and the
+reference codes (rates 1/2, 2/3, 3/4 and 5/6 on 24 block columns at
+Z = 96, written by `dv/ldpc/gen/make_codes.py`) in `dv/tests/cases/ldpc/`.
+
+### Use
+
+`make lint`, `make elab`, `make test`, `make coverage`, `make
+test-coverage` and `make mutants` cover the LDPC decoder beside the other
+blocks. `make lint-ldpc` and `make elab-ldpc` check it alone at 96 lanes
+and at 13. Software loads a code with CODE_SEL, CODE_DESC, one CODE_ENTRY
+write an entry in layer order and CODE_COMMIT, checks CODE_STATE for VALID,
+then pushes jobs with CTX_JOB, CTX_MINSUM and CTX_PUSH and sends each frame
+on `s_axis_llr`. The recommended min-sum setting is scale 16 and offset 3
+(CTX_MINSUM = 0x0310, algorithm specification, Recommended setting).
+`make accuracy-ldpc` runs the accuracy figures on the models (about 10
+minutes on 3 workers, outside CI), and `make accuracy-ldpc
+ACCURACY_LDPC_ARGS=--quick` a short run that judges nothing.
+`python3 dv/ldpc/gen/make_codes.py` writes the reference codes again.
+
+### Measured results
+
+| figure | result | requirement | measured by |
+|---|---|---|---|
+| throughput, rate-1/2 reference code, Z = 96 (K = 1,152), 8 iterations, early stop off, back-to-back jobs, no back-pressure | 111.0 Mbit/s (664.5 cycles a frame) | at least 90 Mbit/s | `make test` (`dv/ldpc/top/test_ldpc_perf.py` throughput) |
+| latency, same code, the job alone, last input beat to last output beat | 1,207 cycles | at most 2,000 cycles | `make test` (`test_ldpc_perf.py` latency) |
+| gap of the bit-exact model to the floating-point layered sum-product decoder at 1 % FER, rate-1/2 reference code, BPSK, 8 iterations, 1,000 frames a point, scale 16, offset 3 | 0.09 dB (1.99 dB against 1.90 dB Eb/N0) | at most 0.3 dB | `make accuracy-ldpc` |
+| the same for the rate-5/6 reference code | 0.03 dB (3.58 dB against 3.55 dB) | reported only | `make accuracy-ldpc` |
+| synthesis of `gr_ldpc_dec`, 96 lanes, hierarchical | 379,980 cells (138 SRAM macros), 17.68 mm2, 25,346 flops: core 348,633 cells and 12.43 mm2 (89 macros), front end 16,084 cells and 4.86 mm2 (48 macros, the input slots), code table 5,713, output stage 5,105, registers 4,441; 13 min wall for `make synth` on a loaded machine, 1.9 GB peak | none stated | `make area TOP=gr_ldpc_dec FLIST=rtl/ldpc/ldpc.f` |
+| setup timing before placement, slow corner | -24.44 ns worst, 10,296 of 39,054 endpoints failing, all in or into the check-node lanes, with the one net of more than 1,000 loads (1,444, the layer's scale) taken as ideal | no negative slack | `make synth-timing TOP=gr_ldpc_dec FLIST=rtl/ldpc/ldpc.f` |
+| line and branch coverage of `rtl/ldpc` over the block's unit and top-level tests | 99.7 % lines (926 of 929), 99.1 % branches (461 of 465), 7 of 7 cover points | 90 % lines and branches | `make coverage` (`make test-coverage` in CI) |
+| mutants | 28 of 30 killed, LM10 proved equivalent by eqy, LM16 waived with its reason (`dv/ldpc/mutants/table.csv`, deliberate test bugs) | at most two waived | `make mutants` |
+
+### Known issues
+
+- Setup timing before placement fails in the check-node lanes (Measured
+  results). The failing paths start at register outputs that drive the
+  whole row of 96 lanes without buffers: the tag bits of the read phase
+  (`first`, 979 loads), the valid bit (903), the layer's scale and offset
+  when its state is queued (962 to 1,444) and the read pointer of the
+  finished-layer queue (765). With every net of more than 500 loads taken
+  as ideal (`make synth-timing TOP=gr_ldpc_dec FLIST=rtl/ldpc/ldpc.f
+  TIMING_BROADCAST_LIMIT=500`) the worst path is -4.02 ns, from that read pointer through the
+  write phase to `wr_app_o`, of which 11.1 ns is the delay of unbuffered
+  fanout. The lanes need their lane-wide controls replicated in registers
+  by groups of lanes (and the write phase perhaps one more stage) before the
+  block can be laid out. The first synthesis had a 9.3 ns path through the
+  write phase's multiply, which moved to the queueing of each layer's state.
+- The LDPC decoder has not been laid out, and none of its units is in the
+  lists of `make pnr-units`.
+- The plan's proofs (rotation network for every Z and shift, no read of a
+  column between the read and the write-back of the same frame's earlier
+  layer, every issued entry written back exactly once, statuses in push
+  order one a job) are not written yet. Each of these properties is a
+  concurrent assertion in the RTL and holds in every simulation, and the
+  rotation network's unit test runs every Z and shift at 8, 13 and 96
+  lanes.
+- Most memories sit on two-port macros of 256 words that hold 32 or 64
+  (the input slots 48 macros for 49,152 bits, the APP memory 30, the Q FIFO
+  35). The input slots are never read and written at once, so single-port
+  64-word macros would serve them. Not changed.
+- An abort while the front end holds a start-of-frame beat for the head
+  job: the interface specification does not say whether the rest of that
+  frame counts as discarded, and `abort_at_head_start` compares statuses
+  only, not the counters.
+- Mutant LM16 (a gearbox flag left set by an abort) is waived, because the
+  flag is read only while a frame loads and every start clears it, and eqy
+  cannot match the differing register.
