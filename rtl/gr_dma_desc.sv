@@ -84,8 +84,8 @@ module gr_dma_desc #(
   assign index_mask = ring_index_t'(ring_size_i - 1'b1);
   assign tail_next = (tail_q + 1'b1) & index_mask;
 
-  assign fetch = state_q == DescIdle && ring_enable_i && !quiesce_i && !ring_reset_i
-                 && tail_q != ring_head_i && taken_q < taken_t'(DmaSlots);
+  assign fetch = state_q == DescIdle && ring_enable_i && ring_size_i != '0 && !quiesce_i
+                 && !ring_reset_i && tail_q != ring_head_i && taken_q < taken_t'(DmaSlots);
   assign ar_take = ar_valid_o && ar_ready_i;
   assign beat_take = state_q == DescData && r_valid_i;
   assign last_beat = beat_take && beat_q == BeatStatus;
@@ -272,6 +272,10 @@ module gr_dma_desc #(
   a_push_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_valid_o |-> taken_q < taken_t'(DmaSlots));
+
+  a_sized_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != DescIdle |-> ring_size_i != '0)
+  else $error("descriptor fetch before a ring size was written");
 
   a_tail_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

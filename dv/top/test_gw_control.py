@@ -186,6 +186,51 @@ async def ring_registers(dut):
     assert await tb.read(CNT_JOBS) == 11
 
 
+@cocotb.test()
+async def ring_enable_unsized(dut):
+    """RING_ENABLE with RING_SIZE still zero fetches nothing, then a sized ring runs a job."""
+    tb = GwTb(dut, seed=2107, watchdog_cycles=150_000)
+    await tb.start()
+    busy_memory(tb)
+    since = offer_mark(tb)
+
+    # legal descriptors wait at the entries a fetch would read
+    base = 0x0000123456789000
+    decoys = dma.Ring(4, base)
+    for index in range(3):
+        decoy = tb.make_job(small_ctx(tb))
+        tb.mem.write(decoys.entry_addr(index), decoy.desc.pack(tb.rng))
+    await tb.write(RING_BASE_LO, base & 0xFFFFFFFF)
+    await tb.write(RING_BASE_HI, base >> 32)
+    await tb.write(RING_HEAD, 3)
+    assert await tb.read(RING_SIZE) == 0, "RING_SIZE after reset"
+    assert await tb.read(RING_HEAD) == 3, "RING_HEAD with no ring size"
+    await tb.ctrl(enable=True)
+    assert (await tb.state())["ring_enabled"], "RING_ENABLE not set"
+
+    await tb.cycles(4000)
+    ar = select_offers(tb, "ar", since)
+    assert not ar, f"descriptor read with RING_SIZE zero at {ar[0].addr:#x}"
+    assert not select_offers(tb, "aw", since), "AXI write with RING_SIZE zero"
+    assert await tb.read(RING_TAIL) == 0, "RING_TAIL moved with RING_SIZE zero"
+    fields = await tb.state()
+    assert fields["queue"] == 0 and fields["dma_idle"], f"STATE with RING_SIZE zero: {fields}"
+    assert await tb.read(CNT_JOBS) == 0, "job counted with RING_SIZE zero"
+    await tb.pop_statuses()
+    assert not tb.statuses, "status posted with RING_SIZE zero"
+
+    # a legal size, written with the ring disabled, zeroes both indices
+    await tb.setup_ring(4, base=base)
+    assert (await tb.read(RING_HEAD), await tb.read(RING_TAIL)) == (0, 0)
+    job = tb.make_job(small_ctx(tb))
+    await tb.run_jobs([job])
+    await tb.drain()
+    tb.fill()
+    tb.check()
+    assert job.index == 0 and await tb.read(RING_TAIL) == 1
+    assert await tb.read(CNT_JOBS) == 1
+
+
 # S2 AND DESCRIPTOR FIELDS
 
 @cocotb.test()
@@ -740,6 +785,10 @@ def run(testcase):
 
 def test_ring_registers():
     run("ring_registers")
+
+
+def test_ring_enable_unsized():
+    run("ring_enable_unsized")
 
 
 def test_s2_rejected_descriptor():
