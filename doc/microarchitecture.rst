@@ -302,8 +302,10 @@ Dropped jobs still write their ABORTED status and free their slots in order.
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
 
-``gr_dma_desc`` starts a fetch when RING_ENABLE is set, QUIESCE is clear,
-RING_TAIL differs from RING_HEAD and fewer than 8 slots are taken. It reads
+``gr_dma_desc`` starts a fetch when RING_ENABLE is set, RING_SIZE is not
+zero, QUIESCE is clear, RING_TAIL differs from RING_HEAD and fewer than 8
+slots are taken. RING_SIZE is zero only from reset until its first accepted
+write, and its index mask would then be all ones. It reads
 the entry as one 4-beat burst with ARID 0 and stages the fields beat by
 beat. When the fourth beat has returned with every beat OKAY, the job is
 offered to the context queue with the next slot as tag and re-encoding off,
@@ -403,7 +405,8 @@ AXI ports, QUIESCE and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Both ports drive the constant AXI attributes of the interface
-specification, and RREADY and BREADY are high from the cycle after reset.
+specification. RREADY and BREADY rise one cycle after the block leaves
+reset and then stay high.
 The read port gives the descriptor reader priority, since it has at most one
 read in flight. An address shown on the bus keeps its grant until the
 handshake. The port steers only RVALID by RID, and the beat goes from the

@@ -95,7 +95,8 @@ test_gw_jobs        gateway top at 16 windows: random legal jobs over the whole
                     aborted jobs posting in push order
 test_gw_errors      SLVERR and DECERR on descriptor reads (retry), on input reads
                     in mid-burst, on output writes and on status writes
-test_gw_control     ring registers, refused CTX_PUSH, rejected and K = 0
+test_gw_control     ring registers, RING_ENABLE before any RING_SIZE write,
+                    refused CTX_PUSH, rejected and K = 0
                     descriptors never read, input lengths, POST clear, QUIESCE
                     before reset, abort while loading and with the output held,
                     reset with transactions in flight

@@ -29,6 +29,7 @@ desc_read_error = test_gw_errors.desc_read_error
 r9_read_error_mid_burst = test_gw_errors.r9_read_error_mid_burst
 write_errors = test_gw_errors.write_errors
 ring_registers = test_gw_control.ring_registers
+ring_enable_unsized = test_gw_control.ring_enable_unsized
 s2_rejected_descriptor = test_gw_control.s2_rejected_descriptor
 desc_lengths = test_gw_control.desc_lengths
 post_clear = test_gw_control.post_clear
