@@ -406,7 +406,8 @@ CRC
 The decoded block is the bit string b\ :sub:`2k` = A\ :sub:`k`,
 b\ :sub:`2k+1` = B\ :sub:`k`, k = 0 .. N-1. A job selects no CRC, CRC-16
 (generator 0x1021, x\ :sup:`16` + x\ :sup:`12` + x\ :sup:`5` + 1) or CRC-32
-(generator 0x04C11DB7, IEEE 802.3). The c-bit register starts at all ones
+(generator 0x04C11DB7, the polynomial of IEEE 802.3, without the reflection
+and final inversion of its frame check sequence). The c-bit register starts at all ones
 and takes the bits in order, most significant register bit first::
 
    for each bit b:  f = b xor R[c-1];  R = (R << 1) mod 2^c;  if f: R = R xor G

@@ -17,8 +17,8 @@ it leaves the output stage. Statuses are posted in push order, one per
 pushed job, whatever happens to the job.
 
 Every context carries an 8-bit tag. The tags of all pending contexts must
-differ. A context is pending from its push until its burst starts to load,
-or until it is rejected, retired or dropped.
+differ. A context is pending from its push until its burst starts to load (for
+K = 0, its zero-filled load), or until it is rejected, retired or dropped.
 
 Payload build ports
 -------------------
@@ -122,8 +122,9 @@ Register map
 All registers are 32 bits wide at the byte offsets below. Every access
 completes without wait states. An access to an unmapped offset, a write with
 PSTRB other than 1111, or a refused operation completes with PSLVERR, and a
-read that fails returns zero. Writes to read-only registers are ignored
-without error. Reserved bits read as zero.
+read that fails returns zero. An access that fails has no other effect,
+except that a refused push is counted and flagged (Context push). Writes to
+read-only registers are ignored without error. Reserved bits read as zero.
 
 ======  ==============  ======  ===============================================
 offset  name            access  content
@@ -170,8 +171,8 @@ Gateway registers read as zero and ignore writes in the payload build.
 Counters saturate at all ones. CNT_JOBS and CNT_EARLY count statuses as
 they are posted in the status FIFO, so in the gateway build a job whose
 descriptor has POST clear is not counted. IRQ_STATUS bits 1 to 3 are sticky and clear
-when written with one. ``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE
-bitwise.
+when written with one. ``irq_o`` is registered. It is high in the cycle
+after one in which a bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 Context push
 ~~~~~~~~~~~~
@@ -180,9 +181,10 @@ A write to CTX_PUSH copies CTX_N to CTX_MODE into the context queue (64
 entries) and gives the job the next sequence number (8 bits, from 0 after
 reset). Refused pushes take no sequence number. The push is refused with
 PSLVERR, counted in CNT_REFUSED and flagged in PUSH_REFUSED when the queue
-is full or when the tag is already pending. A refused push has no other
-effect. Legality is checked later, when the job reaches setup, and never
-refuses a push.
+is full or when the tag is already pending. The job in setup and the head
+job waiting for its input are held outside the queue and are not counted in
+STATE's level, so up to 66 contexts can be pending. Legality is checked
+later, when the job reaches setup, and never refuses a push.
 
 Status
 ~~~~~~
@@ -239,7 +241,8 @@ The front end pairs bursts with jobs as follows.
    retired with INPUT_MISSING (it travels on as an empty record) and the beat
    waits for the next head job. This repeats until the tags match.
 5. If the tag belongs to no pending job, the burst is discarded up to its
-   TLAST, counted in CNT_DISCARDED and flagged in BURST_DISCARDED.
+   TLAST, or up to but excluding the next beat with start of burst, counted
+   in CNT_DISCARDED and flagged in BURST_DISCARDED.
 
 While a burst loads:
 
@@ -269,6 +272,8 @@ Same-cycle rules
 - A burst with an unknown tag is counted at its first beat. The tail of a
   burst dropped by an abort is discarded without being counted.
 - A job with K = 0 is decoded from all-zero input.
+- A STAT_POP read sees the status FIFO as it stands at the start of its
+  cycle, so a status posted in that cycle is left for the next read.
 
 Output streams (payload)
 ------------------------
@@ -301,10 +306,14 @@ A write of one to CTRL.ABORT drops every job that has not finished decoding:
 - every queued context is removed.
 
 Each dropped job posts ABORTED in push order, at the status FIFO's pace. A
-job that setup has already rejected keeps CONFIG_ERROR instead.
-Jobs that have finished decoding complete normally, re-encoding included.
-Contexts pushed from the cycle after the abort write on are not affected.
-An abort while no job is queued, loading or decoding has no effect.
+job that setup has already rejected, or that has already been retired with
+INPUT_MISSING or ended by a read error, keeps CONFIG_ERROR, INPUT_MISSING or
+READ_ERROR instead. A dropped job keeps the INPUT_SHORT or INPUT_LONG bit of
+its load. Jobs that have finished decoding complete normally, re-encoding
+included. Contexts pushed from the cycle after the abort write on are not
+affected. An abort keeps a start-of-burst beat that the front end holds, and
+the pairing rules judge it as they would a beat still on the stream. An
+abort while no job is queued, loading or decoding has no effect.
 
 Gateway DMA
 -----------
@@ -343,7 +352,8 @@ log2(RING_SIZE).
   same entry.
 - A RING_SIZE write while a descriptor read is in flight (possible once
   RING_ENABLE is clear) drops that descriptor. Its read completes on the
-  bus, but no job is pushed, no error is reported and RING_TAIL is zero.
+  bus, but no job is pushed, so it takes no slot and no sequence number, no
+  error is reported and RING_TAIL is zero.
 
 The DMA keeps up to eight jobs in flight, from the descriptor read to the
 status write. Each job takes a slot 0 to 7 in turn, and the slot number is
@@ -423,9 +433,9 @@ Abort
 An abort drops jobs as in the payload build. The DMA issues no further input
 read for the job that is loading and drops the remaining beats of its reads
 in flight. Slots of dropped jobs stay taken until their ABORTED status is
-written. Descriptor fetches go on while RING_ENABLE is set, and a descriptor
-whose push falls in the abort cycle is pushed in the next cycle, so the
-abort does not drop it.
+written. Descriptor fetches go on while RING_ENABLE is set. A job is pushed
+in the cycle after its descriptor's last read beat. One whose push falls in
+the abort cycle is pushed in the next cycle, so the abort does not drop it.
 
 Quiesce
 ~~~~~~~
@@ -456,8 +466,10 @@ inside the block, and the block leaves reset on the second rising edge of
   sequence number returns to zero.
 
 Memory contents are never assumed. An APB access that is in progress when
-reset asserts is abandoned. One that starts during reset waits (PREADY low)
-and completes in the first cycle after reset ends. The first input beat
+reset asserts, like one that starts during reset, waits (PREADY low) and
+completes in the first cycle after reset ends, on the registers as reset
+leaves them. Software must not reset the block while it has an access to the
+block in progress. The first input beat
 offered after reset is treated by the pairing rules above, so the tail of a
 burst cut by reset (no start of burst) is discarded.
 

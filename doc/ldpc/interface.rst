@@ -62,8 +62,9 @@ Register map
 All registers are 32 bits wide at the byte offsets below. Every access
 completes without wait states. An access to an unmapped offset, a write with
 PSTRB other than 1111, or a refused operation completes with PSLVERR, and a
-read that fails returns zero. Writes to read-only registers are ignored
-without error. Reserved bits read as zero.
+read that fails returns zero. An access that fails has no other effect,
+except that a refused push is counted and flagged (Context push). Writes to
+read-only registers are ignored without error. Reserved bits read as zero.
 
 ======  ==============  ======  ===============================================
 offset  name            access  content
@@ -165,7 +166,7 @@ A write to CTX_PUSH copies CTX_JOB and CTX_MINSUM into the context queue (16
 entries) and gives the job the next sequence number (8 bits, from 0 after
 reset). The push is refused with PSLVERR, counted in CNT_REFUSED and flagged
 in PUSH_REFUSED when the queue is full or the tag is already pending. A
-refused push has no other effect and takes no sequence number.
+refused push takes no sequence number.
 
 A job is checked when it reaches setup, and is rejected with CONFIG_ERROR
 when its slot is not VALID, its iteration limit is 0 or above 32, or its
@@ -228,7 +229,8 @@ The front end pairs frames with jobs as follows.
    retired with INPUT_MISSING and the beat waits for the next head job. This
    repeats until the tags match.
 5. If the tag belongs to no pending job, the frame is discarded up to its
-   TLAST, counted in CNT_DISCARDED and flagged in FRAME_DISCARDED.
+   TLAST, or up to but excluding the next beat with start of frame, counted
+   in CNT_DISCARDED and flagged in FRAME_DISCARDED.
 
 While a frame loads:
 
@@ -271,8 +273,10 @@ rejected keeps CONFIG_ERROR, and one already retired with INPUT_MISSING
 keeps it. Jobs that have finished decoding complete normally. Contexts
 pushed from the cycle after the abort write on are not affected, and the
 tail of a frame dropped by an abort is not counted as discarded. An abort
-does not touch the code table. An abort
-while no job is queued, loading or decoding has no effect.
+keeps a start-of-frame beat that the front end holds, and the pairing rules
+judge it as they would a beat still on the stream. An abort does not touch
+the code table. An abort while no job is queued, loading or decoding has no
+effect.
 
 Same-cycle rules
 ----------------
@@ -308,8 +312,10 @@ inside the block, and the block leaves reset on the second rising edge of
   all-zero descriptor, no entries and a job count of zero.
 
 Memory contents are never assumed. An APB access that is in progress when
-reset asserts is abandoned. One that starts during reset waits (PREADY low)
-and completes in the first cycle after reset ends. The first input beat
+reset asserts, like one that starts during reset, waits (PREADY low) and
+completes in the first cycle after reset ends, on the registers as reset
+leaves them. Software must not reset the block while it has an access to the
+block in progress. The first input beat
 offered after reset is treated by the pairing rules above, so the tail of a
 frame cut by reset is discarded.
 

@@ -315,8 +315,8 @@ async def abort_at_head_start(dut):
             tb.expect_aborted(job)
         await tb.cycles(10)
 
-        # The interface specification leaves open whether the head's frame counts as discarded
-        # when the abort comes before its first beat, so the counters are not compared here.
+        # The counters are not compared here, because what the pairing rules do with a held
+        # start-of-frame beat after the abort is not modelled.
         beats = frame_beats(jobs[0].soft, jobs[0].tag, tb.rng)
         await tb.source.wait_idle()
         aim = cycles_now() + LEAD

@@ -152,8 +152,8 @@ That misses the aim of 30 minutes and 200 minutes of CPU time, and on a
 |---|---|---|---|
 | throughput, gateway build, N = 2,048, 6 iterations, W_job = 16, read latency 32 cycles | 120.6 Mbit/s (2,173 cycles a job) | at least 100 Mbit/s | `make test` (`dv/top/test_gw_perf.py`) |
 | throughput, payload build, N = 2,048, 6 iterations | 70.7 Mbit/s (3,709 cycles a job) | at least 50 Mbit/s | `make test` (`dv/top/test_top_w8.py`) |
-| latency, gateway build, N = 48, 8 iterations, CRC stop test never passing, last input read beat to last decoded write beat | 585 cycles | at most 1,000 cycles | `make test` (`dv/top/test_gw_perf.py`) |
-| latency, payload build, N = 48, 8 iterations, CRC stop test never passing | 649 cycles | at most 1,000 cycles | `make test` (`dv/top/test_top_w8.py`) |
+| latency, gateway build, N = 48, 8 iterations, W_job = 16, CRC stop test never passing, last input read beat to last decoded write beat | 585 cycles | at most 1,000 cycles | `make test` (`dv/top/test_gw_perf.py`) |
+| latency, payload build, N = 48, 8 iterations, W_job = 8, CRC stop test never passing | 649 cycles | at most 1,000 cycles | `make test` (`dv/top/test_top_w8.py`) |
 | gap to floating-point log-MAP at 1% FER, rate 1/2, N = 424, 1,000 frames a point, bit-exact model of both builds | 0.214 dB (1.654 dB against 1.440 dB) | at most 0.25 dB | `make accuracy` |
 | encoder, N = 2,048 | 4,106 cycles a job (63.8 Mbit/s) | at least 50 Mbit/s | `make test` (`dv/units/test_encoder.py`) |
 | ACS loop alone, slow corner, log-MAP | 8.51 ns logic delay | 14.6 ns | `make timing-acs` |
@@ -774,9 +774,9 @@ ACCURACY_LDPC_ARGS=--quick` a short run that judges nothing.
   35). The input slots are never read and written at once, so single-port
   64-word macros would serve them. Not changed.
 - An abort while the front end holds a start-of-frame beat for the head
-  job: the interface specification does not say whether the rest of that
-  frame counts as discarded, and `abort_at_head_start` compares statuses
-  only, not the counters.
+  job is tested for statuses only. `abort_at_head_start` does not compare
+  CNT_DISCARDED or FRAME_DISCARDED, so how the pairing rules judge the held
+  beat after the abort is not checked.
 - Mutant LM16 (a gearbox flag left set by an abort) is waived, because the
   flag is read only while a frame loads and every start clears it, and eqy
   cannot match the differing register.
