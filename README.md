@@ -129,22 +129,22 @@ at a lower priority than the proofs, whose limits are wall-clock limits.
 The mutant rows of all tables run in one pool and share compiled objects
 through ccache.
 
-The last `.ci/run`, on a clean clone of main with an empty HOME on this
-8-core machine, passed in 39 minutes of wall time and 270 minutes of CPU
-time (user plus system, 16,221 s). One synthesis ran beside it for its
-first 12 minutes. By stage:
+The last `.ci/run`, on a clean clone of main (f4f7f0f) with an empty HOME
+on an 8-core machine, passed in 36 minutes of wall time and 221 minutes of
+CPU time (user plus system, 13,283 s). A synthesis of the gateway build ran
+beside it throughout. By stage:
 
 | stage | wall | CPU | result |
 |---|---|---|---|
-| `make lint` | 101 s | 75 s | passed |
-| `make elab` | 245 s | 229 s | passed |
-| `make test-coverage` | 1,003 s | 7,109 s | 537 tests passed, coverage met in all three blocks |
-| `make formal` (beside the others) | 537 s | 2,133 s | 29 of 29 tasks passed |
-| `make mutants` | 988 s | 6,675 s | 98 rows, every survivor proved equivalent or waived |
+| `make lint` | 70 s | 56 s | passed |
+| `make elab` | 246 s | 245 s | passed |
+| `make test-coverage` | 842 s | 5,509 s | 538 tests passed, coverage met in all three blocks |
+| `make formal` (beside the others) | 375 s | 1,525 s | 29 of 29 tasks passed |
+| `make mutants` | 979 s | 5,948 s | 98 rows, every survivor proved equivalent or waived |
 
 That misses the aim of 30 minutes and 200 minutes of CPU time, and on a
-2-core machine the run would take at least 135 minutes, past CI's limit of
-120 (Known issues).
+2-core machine the run would take at least 111 minutes, close to CI's limit
+of 120 (Known issues).
 
 ## Measured results
 
@@ -159,13 +159,13 @@ That misses the aim of 30 minutes and 200 minutes of CPU time, and on a
 | ACS loop alone, slow corner, log-MAP | 8.51 ns logic delay | 14.6 ns | `make timing-acs` |
 | traceback loop alone, slow corner | 4.43 ns | 14.6 ns | `make timing-acs` |
 | SISO window, payload configuration, synthesis | 80,040 cells, 1.50 mm2 | at most 120,000 cells | `make area` (synthesis of `gr_siso_window` by unit) |
-| payload build, W = 8, synthesis | 765,352 cells (137 SRAM macros), 18.45 mm2; 47 min wall on a loaded machine, 2.2 GB peak | none stated | `make synth` |
-| gateway build, W = 16, synthesis | 1,584,337 cells (261 SRAM macros), 35.86 mm2; 2 h 31 min wall on a loaded machine, 4.6 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
-| setup slack before placement, slow corner, payload build | +3.23 ns worst (APB read path), 0 of 96,429 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing` |
-| setup slack before placement, slow corner, gateway build | +3.66 ns worst (APB read path), 0 of 188,770 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
+| payload build, W = 8, synthesis, commit f682126 | 765,352 cells (137 SRAM macros), 18.45 mm2; 47 min wall on a loaded machine, 2.2 GB peak | none stated | `make synth` |
+| gateway build, W = 16, synthesis, commit bfb77f1 | 1,584,341 cells (261 SRAM macros), 35.86 mm2; 53 min wall on a machine loaded by `.ci/run`, 4.6 GB peak | none stated | `make synth TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
+| setup slack before placement, slow corner, payload build, commit f682126 | +3.23 ns worst (APB read path), 0 of 96,429 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing` |
+| setup slack before placement, slow corner, gateway build, commit bfb77f1 | +3.66 ns worst (APB read path), 0 of 188,770 endpoints failing, no net taken as ideal | no negative slack | `make synth-timing TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | layout by unit, both builds | 16 of 31 units pass with the current flow, each with every net routed, no DRC violation and positive setup and hold slack at both corners; the others listed with their best figures (README, Layout; known issues) | every net routed, no DRC, no negative slack at either corner | `make pnr-units`, `make pnr-report` (README, Layout) |
 | netlist of the payload build at one window (143,440 cells, 36 macros), from X in Icarus | control outputs known at each of the first four edges after reset; one job (N = 48, 2 iterations) decoded as the model predicts; 713 cycles in 78 s | known after reset, one top-level test passes | `make gate` |
-| netlist of the gateway build at one window (199,974 cells, 32 macros), from X in Icarus | control outputs known at each of the first four edges after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 93 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
+| netlist of the gateway build at one window (199,978 cells, 32 macros, commit bfb77f1), from X in Icarus | control outputs known at each of the first four edges after reset; one job through the descriptor ring decoded as the model predicts; 650 cycles in 62 s | known after reset, one top-level test passes | `make gate TOP=gr_ctc_gateway FLIST=rtl/gateway.f` |
 | line and branch coverage of `rtl/` over the unit and top-level tests of both builds | 99.5% lines, 98.5% branches, 16 of 16 cover points | 90% lines and branches | `make coverage` (`make test-coverage` in CI) |
 | SymbiYosys proofs (permutation, exactly-once writes, stall bound, DMA accounting, dropped input jobs, write responses, QUIESCE drain bound) | 23 of 23 tasks pass, bounded tasks at the depths in `doc/verification.rst`; 831 s wall with `FORMAL_JOBS=2` | every task passes | `make formal` |
 | mutants | 36 of 38 killed, 1 proved equivalent by eqy, 1 waived with its reason | at most two waived | `make mutants` |
@@ -323,7 +323,7 @@ the timing repair, area includes the macros, slack is in ns.
 | gr_crc_combine | gateway | e91911a | 5,048 | 0 | 50,925 | +3.575 | +7.891 | +0.510 | +0.191 | 0 | 0 | pass |
 | gr_dec_mem | gateway | dbba793 | 4,570 | 16 | 964,314 | +5.687 | +8.636 | +0.415 | +0.164 | 0 | 0 | pass |
 | gr_out_stage | gateway | dbba793 | 8,218 | 0 | 125,627 | +2.130 | +7.345 | +0.394 | +0.148 | 0 | 0 | pass |
-| gr_dma_desc | gateway | 3c410e7 | 3,108 | 0 | 47,360 | +4.189 | +5.285 | +0.403 | +0.189 | 0 | 0 | pass |
+| gr_dma_desc | gateway | bfb77f1 | 3,116 | 0 | 47,759 | +4.089 | +5.259 | +0.407 | +0.180 | 0 | 0 | pass |
 | gr_dma_rd | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_dma_wr | gateway |  |  |  |  |  |  |  |  |  |  | FAIL (5_2_route.json: missing) |
 | gr_dma_status | gateway | 3c410e7 | 2,740 | 0 | 43,992 | +5.319 | +5.714 | +0.379 | +0.184 | 0 | 0 | pass |
@@ -348,9 +348,11 @@ the timing repair, area includes the macros, slack is in ns.
 Sixteen of the decoder's 31 units and two of the demodulator's 14 pass
 (`make pnr-report`, which fails while any unit of the three lists lacks a
 clean layout). The decoder's RTL is the same at every commit of the table
-(3c410e7 to b344264). The units from 362ff8c to dbba793 ran with the
-platform's routing tracks and were not run again with the LEF tracks of
-9590f4f, which change the wiring but not the netlist. `gr_siso_ctrl` ran on
+(3c410e7 to bfb77f1) except in `gr_dma_desc`, whose row ran on bfb77f1, the
+first commit of its current RTL. The rows of commits before 9590f4f ran
+with the platform's routing tracks and were not run again with the LEF
+tracks of that commit, which change the wiring but not the netlist.
+`gr_dma_desc` ran with the LEF tracks. `gr_siso_ctrl` ran on
 commit 362ff8c with the macro script before its generalization to one or
 two columns; for its eight macros the generalized script computes the same
 positions (by reading its arithmetic, not by a new run). Units marked
@@ -363,22 +365,24 @@ in both configurations.
 
 ## Known issues
 
-- `.ci/run` takes 39 minutes of wall time and 270 minutes of CPU time on 8
+- `.ci/run` takes 36 minutes of wall time and 221 minutes of CPU time on 8
   cores with the three blocks (Use), against an aim of 30 minutes and 200
-  minutes of CPU time. On a 2-core machine it would take at least 135
-  minutes, past CI's limit of 120. The simulation pass (7,109 s of CPU, of
-  which the Verilator builds of the gateway at 16 and 2 windows and the
-  payload at 8 windows take a large share) and the mutants (6,675 s) are
-  the bulk. Sharing objects between mutant rows gains little for the
-  top-level builds, because Verilator inlines the units into the top, so
-  one changed line changes most of the generated files.
+  minutes of CPU time. On a 2-core machine it would take at least 111
+  minutes, close to CI's limit of 120, and the proofs' wall-clock limits
+  would then be at risk. The simulation pass (5,509 s of CPU, of which the
+  Verilator builds of the gateway at 16 and 2 windows and the payload at 8
+  windows take a large share) and the mutants (5,948 s) are the bulk.
+  Sharing objects between mutant rows gains little for the top-level
+  builds, because Verilator inlines the units into the top, so one changed
+  line changes most of the generated files.
 - Of the 31 units of `PNR_UNITS` and `PNR_GATEWAY_UNITS`, 16 pass
   with the current flow (Layout table), so `make pnr` meets the release
   requirement for those only, and `make pnr-report` fails on the others.
   With the LEF tracks we ran `gr_crc_combine`, `gr_iter_ctrl`,
   `gr_ctx_queue` (twice) and `gr_llr`, with two threads each on a machine
-  loaded by other jobs. The other units were not run again for time, so
-  their figures below come from the platform's tracks, with which units of
+  loaded by other jobs, and `gr_dma_desc` (gateway) with four threads. The
+  other units were not run again for time, so their figures below come
+  from the platform's tracks, with which units of
   1,400 to 8,200 cells took 32 to 95 minutes each (Layout, Routing time).
 - Ended in detailed routing for time, with their figures after global
   routing (`make pnr-report PNR_STAGE=grt`):
@@ -466,8 +470,8 @@ in both configurations.
 - The payload build's synthesis and setup timing ran on commit f682126.
   No RTL of the payload build has changed since, and the SDC's maximum
   delays, which are all that the setup timing uses on an ideal clock, are
-  the same, so those figures stand. The gateway build was synthesized again
-  on the current RTL.
+  the same, so those figures stand. The gateway build's synthesis and
+  setup timing ran on commit bfb77f1, whose RTL is the current one.
 - The accuracy margin (0.036 dB) is within the statistical noise of 1,000
   frames a point. The loss comes from the sub-window and window-edge
   initialization one iteration late, not from the number formats.
